@@ -81,7 +81,6 @@ package htd_pkg;
   localparam int BEAT_W     = LANES * LLR_W;
   localparam int ROW_W      = BEAT_W;
   localparam int WORD_W     = 32;
-  localparam int TAIL_LANES = 12;
 
   // ===========================================================================
   // Memories
@@ -89,7 +88,6 @@ package htd_pkg;
 
   localparam int LLR_ROWS   = 256;
   localparam int LLR_ROW_AW = 8;
-  localparam int LLR_RD_LAT = 1;
 
   localparam int APRI_DEPTH = L_MAX / 2;
   localparam int APRI_AW    = $clog2(APRI_DEPTH);
