@@ -95,7 +95,7 @@ Lane  Bit          Lane  Bit          Lane  Bit
 3.2 Flow control
 ----------------
 
-``o_llr_tready`` is high only while ingest holds the descriptor of the next block to load and the LLR buffer has room for that block. Blocks are loaded in job order, each with the K of its own descriptor.
+``o_llr_tready`` is high only while ingest holds the descriptor of the next block to load and the LLR buffer has room for that block. Blocks are loaded in job order, each with the K of its own descriptor. The one exception is a first beat that ends the block before it under rule 3 of section 3.3. It is accepted while that block is still open and is held inside ingest until its own block has room.
 
 3.3 Framing
 -----------
@@ -137,7 +137,7 @@ CRC_PASS describes exactly the delivered bits, whichever half-iteration produced
 5.1 Access rules
 ----------------
 
-The APB4 port has 32-bit registers at word-aligned byte addresses. Every access completes with ``o_pready`` high in its access phase, so there are no wait states. A write to a read-only register or an unmapped address, or any access with ``i_paddr[1:0]`` not zero, changes nothing, sets ``ERROR.ADDRESS`` and ends with ``o_pslverr`` high. Reads of unmapped addresses return zero. ``i_pstrb`` selects the bytes written in read-write registers. Command registers (``POST``, ``ABORT``) act on any write with ``i_pstrb[0]`` set and ignore writes without it. ``i_pprot`` is ignored.
+The APB4 port has 32-bit registers at word-aligned byte addresses. Every access completes with ``o_pready`` high in its access phase, so there are no wait states. A write to a read-only register or an unmapped address, or any access with ``i_paddr[1:0]`` not zero, changes nothing, sets ``ERROR.ADDRESS`` and ends with ``o_pslverr`` high. Reads of unmapped addresses return zero. ``i_pstrb`` selects the bytes written in read-write and W1C registers. Command registers (``POST``, ``ABORT``) act on any write with ``i_pstrb[0]`` set, taking all their fields from the whole write data, and ignore writes without it. ``i_pprot`` is ignored.
 
 Writes change only the shadow descriptor. A posted descriptor is copied whole into the queue, and the block decoded for it never sees a later register write.
 
@@ -178,7 +178,7 @@ Register and bits       Field   Meaning
 ======================  ======  =============================================================
 ``BUILD`` 7:0           PMAX    ``P_MAX``
 ``BUILD`` 19:8          LMAX    ``L_MAX``
-``BUILD`` 27:24         TBW     Target width of a compressed difference (8)
+``BUILD`` 27:24         TBW     Target width of a compressed difference (8 in every build)
 ``BUILD`` 28            CMP     ``COMPRESS_EN``
 ``BUILD`` 29            ES      ``EARLY_STOP_EN``
 ``DESC_CTRL`` 3:0       ITER    Iteration limit N, 1 to 8
@@ -196,7 +196,7 @@ Register and bits       Field   Meaning
 ``IRQ_ENABLE`` 0        DONE    Enable the block-done interrupt
 ``IRQ_ENABLE`` 1        ERROR   Enable the error interrupt
 ``IRQ_STATUS`` 0        DONE    A status word was sent
-``IRQ_STATUS`` 1        ERROR   A bit of ``ERROR`` was set
+``IRQ_STATUS`` 1        ERROR   An error event occurred (also when its bit was already set)
 ======================  ======  =============================================================
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` is set together with its enable.
@@ -212,14 +212,14 @@ A write to ``POST`` with GO set validates the shadow descriptor and, if it is va
 * ITER is 0 or above 8, or SCALE is 0 or above 16.
 * ESEN is set in a build with ``EARLY_STOP_EN`` = 1 and bit 0 of the polynomial is 0.
 
-The engine does not check that f1 and f2 form a permutation polynomial. A descriptor whose coefficients do not decodes to unspecified hard decisions with a valid status, on time.
+The engine does not check that f1 and f2 form a permutation polynomial. A descriptor whose coefficients do not decodes on time to unspecified hard decisions and returns one status word. Its TAG, K and FRAMING fields are defined, while HALVES, CAUSE and the CRC fields then depend on the unspecified decisions.
 
 The queue level counts the entries not yet taken by ingest, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle.
 
 5.4 Aborting a job
 ------------------
 
-A write to ``ABORT`` with GO set names a job by its tag. A job is in decode from the cycle it leaves the loaded state (its LLRs are in the buffer and its hard-decision space is allocated) until the cycle its last half-iteration ends. If the named job is in decode in the access cycle, the abort is accepted. Otherwise nothing changes and ``ERROR.MISSED`` is set. Aborts of queued, loading, finished and unknown tags are all missed.
+A write to ``ABORT`` with GO set names a job by its tag. A job is in decode from the cycle after it leaves the loaded state (its LLRs are in the buffer and its hard-decision space is allocated) until the cycle its last half-iteration ends. If the named job is in decode in the access cycle, the abort is accepted. Otherwise nothing changes and ``ERROR.MISSED`` is set. Aborts of queued, loading, finished and unknown tags are all missed.
 
 An accepted abort lets the half-iteration in progress complete and starts no further one. Half-iteration 1 always runs to completion, so an aborted job delivers at least one half-iteration. The job ends with CAUSE = 2 unless early stop applies after the same half-iteration, which takes precedence. Its output is the hard decisions of its last completed half-iteration, and its K bits and status word are delivered as usual. An abort never affects another job, and the job after it starts with no state left by the aborted one.
 
@@ -322,7 +322,7 @@ Lambda fits 12 bits signed under the bound of section 7.8.
 7.8 Metric bound
 ----------------
 
-V lies in -63 to 63 and a parity LLR in -31 to 31, so branches of one step differ by at most 94 and pair branches entering one state by at most 188. After three steps the metric spread is at most 282 whatever the start, so radix-4 candidates differ by at most 470, inside half the modulus. The start vector keeps the first two pairs of segment 0 within 504. Tail vectors have a spread of at most 186, and restoration adds at most 3. The program ``dv/tools/metric_bound.cpp`` checks these figures over extreme inputs in ``make test``.
+V lies in -63 to 63 and a parity LLR in -31 to 31, so branches of one step differ by at most 94 and pair branches entering one state by at most 188. After three steps the metric spread is at most 282 whatever the start, so radix-4 candidates differ by at most 470, inside half the modulus. The start vector keeps the first two pairs of segment 0 within 504. Tail vectors have a spread of at most 186. Restoration adds at most 3, so candidates after a restored start stay within 473. The program ``dv/tools/metric_bound.cpp`` checks these figures over extreme inputs in ``make test``.
 
 7.9 Stop rules
 --------------
