@@ -1,0 +1,123 @@
+// -----------------------------------------------------------------------------
+// htd_tests_perf.svh : throughput, block switch and output rate
+// -----------------------------------------------------------------------------
+
+class htd_test_perf extends htd_test;
+
+  localparam int CYCLES_TARGET = 3277;
+  localparam int SWITCH_TARGET = 40;
+  localparam int CLOCK_MHZ = 80;
+
+  int unsigned missed_targets = 0;
+
+  function new(htd_env environment);
+    super.new(environment);
+  endfunction
+
+  function void figure(string what, real value, string unit, bit met, string target);
+    $display("PERF %-62s %10.2f %-6s target %s", what, value, unit, target);
+    if (!met) begin
+      $display("TARGET MISSED: %s = %.2f %s, target %s", what, value, unit, target);
+      missed_targets++;
+    end
+  endfunction
+
+  function htd_job big_block();
+    return env.fixed_job(6144, 6, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 100);
+  endfunction
+
+  // a CRC stop after the first half-iteration
+  function htd_job crc_stop_block(int k);
+    return env.fixed_job(k, 6, 11, 1'b1, POLY_CRC24A, CHAN_NOISELESS);
+  endfunction
+
+  // runs a sequence from reset with continuous input and no backpressure and
+  // reads the idle counters of the latest block start, the last block's
+  task run_sequence(htd_job jobs[$], output bit [31:0] switch_idle, output bit [31:0] starved_idle);
+    bit err;
+    env.reset_dut(4);
+    set_traffic(0, 1000);
+    foreach (jobs[i]) env.submit_job(jobs[i]);
+    env.wait_idle();
+    env.read_reg(REG_SWITCH_IDLE, switch_idle, err);
+    env.read_reg(REG_STARVED_IDLE, starved_idle, err);
+  endtask
+
+  task sequence_figures(string name, int sizes[$], bit crc_stop[$]);
+    htd_job        jobs         [$];
+    bit     [31:0] switch_idle;
+    bit     [31:0] starved_idle;
+    for (int last = 1; last < sizes.size(); last++) begin
+      jobs.delete();
+      for (int i = 0; i <= last; i++) begin
+        if (crc_stop[i]) jobs.push_back(crc_stop_block(sizes[i]));
+        else jobs.push_back(env.fixed_job(sizes[i], 6, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 100));
+      end
+      run_sequence(jobs, switch_idle, starved_idle);
+      figure($sformatf("%s: SWITCH_IDLE at start of block %0d (K=%0d)", name, last, sizes[last]),
+             real'(switch_idle), "cycles", switch_idle <= SWITCH_TARGET, $sformatf(
+             "<= %0d", SWITCH_TARGET));
+      $display("PERF %-62s %10d cycles (reported, no target)",
+               $sformatf("%s: STARVED_IDLE at start of block %0d", name, last), starved_idle);
+    end
+  endtask
+
+  task body();
+    htd_job        jobs          [$];
+    bit     [31:0] decode_cycles;
+    bit     [31:0] switch_idle;
+    bit            err;
+    longint        period;
+    longint        worst;
+    real           rate;
+    real           worst_rate;
+
+    // ---------------------------------------------------------------------------
+    // Back-to-back K = 6144, six iterations, no early stop
+    // ---------------------------------------------------------------------------
+
+    env.reset_dut(4);
+    set_traffic(0, 1000);
+    for (int i = 0; i < 5; i++) jobs.push_back(big_block());
+    foreach (jobs[i]) env.submit_job(jobs[i]);
+    for (int i = 0; i < jobs.size(); i++) begin
+      env.wait_job(jobs[i]);
+      env.read_reg(REG_DECODE_CYCLES, decode_cycles, err);
+      env.read_reg(REG_SWITCH_IDLE, switch_idle, err);
+      $display("PERF block %0d: status at cycle %0d, DECODE_CYCLES %0d, SWITCH_IDLE %0d", i,
+               jobs[i].status_cycle, decode_cycles, switch_idle);
+    end
+    env.wait_idle();
+
+    worst = 0;
+    for (int i = 2; i < jobs.size(); i++) begin
+      period = jobs[i].status_cycle - jobs[i-1].status_cycle;
+      $display("PERF block period %0d to %0d: %0d cycles", i - 1, i, period);
+      if (period > worst) worst = period;
+    end
+    figure("K=6144 six iterations: cycles per block (steady state)", real'(worst), "cycles",
+           worst <= longint'(CYCLES_TARGET), $sformatf("<= %0d", CYCLES_TARGET));
+    figure("K=6144 six iterations: throughput at 80 MHz", 6144.0 * CLOCK_MHZ / real'(worst), "Mb/s",
+           worst <= longint'(CYCLES_TARGET), ">= 150");
+
+    // one word per cycle with tready held high
+    worst_rate = 1.0;
+    foreach (jobs[i]) begin
+      rate = real'(block_words(6144) + 1) /
+          real'(jobs[i].status_cycle - jobs[i].first_word_cycle + 1);
+      if (rate < worst_rate) worst_rate = rate;
+    end
+    figure("output words per cycle without backpressure", worst_rate, "w/cyc", worst_rate >= 1.0,
+           "1.00");
+
+    // ---------------------------------------------------------------------------
+    // Block-switch sequences
+    // ---------------------------------------------------------------------------
+
+    sequence_figures("6144,1024,6144", '{6144, 1024, 6144}, '{1'b0, 1'b0, 1'b0});
+    sequence_figures("6144,40(CRC stop),48", '{6144, 40, 48}, '{1'b0, 1'b1, 1'b0});
+    sequence_figures("6144,40(CRC stop),6144", '{6144, 40, 6144}, '{1'b0, 1'b1, 1'b0});
+
+    $display("PERF %0d target(s) missed", missed_targets);
+  endtask
+endclass
