@@ -214,7 +214,7 @@ A write to ``POST`` with GO set validates the shadow descriptor and, if it is va
 
 The engine does not check that f1 and f2 form a permutation polynomial. A descriptor whose coefficients do not decodes on time to unspecified hard decisions and returns one status word. Its TAG, K and FRAMING fields are defined, while HALVES, CAUSE and the CRC fields then depend on the unspecified decisions.
 
-The queue level counts the entries not yet taken by ingest, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle.
+The queue level counts the entries not yet taken by ingest, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle. Ingest takes up to two jobs ahead of their input (the block loading and the one after it), so up to six jobs can be accepted before the first input beat arrives.
 
 5.4 Aborting a job
 ------------------
