@@ -133,7 +133,7 @@ define run_test
 	fi
 endef
 
-TEST_FRAGMENTS := $(sort $(wildcard dv/*.mk))
+TEST_FRAGMENTS := $(sort $(wildcard dv/*.mk)) syn/syn.mk
 
 include $(TEST_FRAGMENTS)
 

@@ -137,7 +137,7 @@ CRC_PASS describes exactly the delivered bits, whichever half-iteration produced
 5.1 Access rules
 ----------------
 
-The APB4 port has 32-bit registers at word-aligned byte addresses. Every access completes with ``o_pready`` high in its access phase, so there are no wait states. A write to a read-only register or an unmapped address, or any access with ``i_paddr[1:0]`` not zero, changes nothing, sets ``ERROR.ADDRESS`` and ends with ``o_pslverr`` high. Reads of unmapped addresses return zero. ``i_pstrb`` selects the bytes written in read-write and W1C registers. Command registers (``POST``, ``ABORT``) act on any write with ``i_pstrb[0]`` set, taking all their fields from the whole write data, and ignore writes without it. ``i_pprot`` is ignored.
+The APB4 port has 32-bit registers at word-aligned byte addresses. Every access completes with ``o_pready`` high in its access phase, so there are no wait states. A write to a read-only register or an unmapped address, or any access with ``i_paddr[1:0]`` not zero, changes nothing, sets ``ERROR.ADDRESS`` and ends with ``o_pslverr`` high. Reads of unmapped addresses return zero and end with ``o_pslverr`` low. ``i_pstrb`` selects the bytes written in read-write and W1C registers. Command registers (``POST``, ``ABORT``) act on any write with ``i_pstrb[0]`` set, taking all their fields from the whole write data, and ignore writes without it. ``i_pprot`` is ignored.
 
 Writes change only the shadow descriptor. A posted descriptor is copied whole into the queue, and the block decoded for it never sees a later register write.
 
@@ -219,7 +219,7 @@ The queue level counts the entries not yet taken by ingest, and a post is refuse
 5.4 Aborting a job
 ------------------
 
-A write to ``ABORT`` with GO set names a job by its tag. A job is in decode from the cycle after it leaves the loaded state (its LLRs are in the buffer and its hard-decision space is allocated) until the cycle its last half-iteration ends. If the named job is in decode in the access cycle, the abort is accepted. Otherwise nothing changes and ``ERROR.MISSED`` is set. Aborts of queued, loading, finished and unknown tags are all missed.
+A write to ``ABORT`` with GO set names a job by its tag. A job is in decode from the cycle after it leaves the loaded state (its LLRs are in the buffer and its hard-decision space is allocated) until the cycle its last half-iteration ends. If the named job is in decode in the access cycle, the abort is accepted. Otherwise nothing changes and ``ERROR.MISSED`` is set. Aborts of queued, loading, loaded (waiting to enter decode), finished and unknown tags are all missed. A job counts as loading from the cycle ingest takes it from the queue, which can be before its first beat arrives.
 
 An accepted abort lets the half-iteration in progress complete and starts no further one. Half-iteration 1 always runs to completion, so an aborted job delivers at least one half-iteration. The job ends with CAUSE = 2 unless early stop applies after the same half-iteration, which takes precedence. Its output is the hard decisions of its last completed half-iteration, and its K bits and status word are delivered as usual. An abort never affects another job, and the job after it starts with no state left by the aborted one.
 

@@ -100,8 +100,10 @@ module htd_bnd_mem
   logic [ADDR_W-1:0] wr_addr;
   logic [   SMW-1:0] wr_data;
 
+  // Writes are held off during reset, so that flops not yet reset never
+  // address the store.
   always_comb begin
-    wr_en   = 1'b1;
+    wr_en   = i_rst_n;
     wr_addr = entry(i_decoder, ADDR_W'(word_window_r));
     wr_data = word;
     if (i_link_beta_valid) begin

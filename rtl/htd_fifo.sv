@@ -36,7 +36,8 @@ module htd_fifo #(
   logic          pop;
 
   // A push into a full queue is dropped, so callers must check o_full first.
-  assign push = i_push && (level_r != LW'(DEPTH));
+  // Nothing is stored during reset, when the pointers may not be valid yet.
+  assign push = i_rst_n && i_push && (level_r != LW'(DEPTH));
   assign pop  = i_pop && (level_r != '0);
 
   function automatic logic [AW-1:0] advance(input logic [AW-1:0] ptr);
