@@ -1,0 +1,113 @@
+==========================
+Hull-TDEC Design Review
+==========================
+
+1 Scope
+=======
+
+The architecture was reviewed before any RTL was written, and a second review of the plan followed. Reviewers worked concrete cases through the plan and reported only faults they could show. Each row gives the failing case, its severity, the fix now in the design or the reason for none, and the test or run that covers it. Every cover named below passes in ``make test`` unless the README says otherwise.
+
+2 Findings of the first review
+==============================
+
+The table lists the findings of the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - DR-1
+     - Alpha 1020 and a true 1030 stored as 6 give an LLR of +1014 instead of -10 when modulo values are summed in a wider modulus.
+     - High
+     - The LLR unit subtracts state 0 from every alpha and beta modulo 1024 and sums in plain signed arithmetic (specification section 7.7).
+     - ``top_wrap`` (metrics wrapping inside windows, bit-exact), LLR-unit range assertion in ``htd_llr_r4``
+   * - DR-2
+     - A start vector of (0, -384, ...) with V = 127 and parity 31 gives candidate differences of 542 to 669, so the path from the start state loses.
+     - High
+     - V and the a-priori word are 7 bits (-63 to 63), bounding the spread at 282 and candidates at 470. The start vector is (0, -128, ...), within 504.
+     - ``test-metric-bound``, ``top_wrap``, candidate-difference assertion in ``htd_acs_r4``
+   * - DR-3
+     - A block whose last beat lacks TLAST, with resynchronisation on TLAST, discards the next block, and the last job never completes.
+     - High
+     - The descriptor's K sets the block length and TLAST is only checked. The second review extended this with a first-beat marker (FR-1).
+     - ``top_framing`` (missing, early and late TLAST in mid-traffic)
+   * - DR-4
+     - Job 7 ends at T and job 8 starts at T. An abort meant for job 7 lands at T+1 and kills job 8.
+     - High
+     - An abort names a job tag and acts only while that job is in decode. Otherwise it sets ``ERROR.MISSED``.
+     - ``top_abort`` (abort at a job's end, stale and unknown tags, abort while a different-K job is queued)
+   * - DR-5
+     - With two fixed LLR halves, the sequence 6144, 1024, 6144 idles the SISOs about 400 cycles while the third block loads.
+     - High
+     - The LLR buffer is one 256-row memory per bank with block slots allocated as a ring, so three K = 6144 blocks fit. Switch and starved cycles are counted apart.
+     - ``top_perf`` (6144, 1024, 6144 measured at 25 switch cycles)
+   * - DR-6
+     - The sequence 6144, 40 (CRC stop after one half-iteration), 48 waits about 130 cycles for hard-decision space, and 1-bit sub-banks would drain at 16 cycles per word.
+     - High
+     - The hard-decision buffer is a flip-flop ring read 32 bits per cycle, sized for three K = 6144 blocks (FR-3).
+     - ``top_perf`` (6144, 40 with CRC stop, 48 at 25 switch cycles; one word per cycle)
+   * - DR-7
+     - At K = 6144 with f1 = 263, f2 = 480, a hard-decision write of the last period lands after the context switch, so the packer could read a stale bit.
+     - High
+     - A job passes to the drain stage only when its last hard-decision write has landed.
+     - ``top_perf`` and ``top_b2b`` (back-to-back K = 6144, bit-exact)
+   * - DR-8
+     - SISO t+1 rewrites its window-0 beta in period 0, before SISO t reads it in period n-1, so SISO t read the current iteration for n >= 2 and the previous one for n = 1.
+     - Medium
+     - That entry is double-buffered by iteration parity, and every boundary read returns the previous iteration of the same decoder (specification section 7.4).
+     - ``top_siso`` and ``test-siso`` (segments of one and of several windows)
+   * - DR-9
+     - Rows of 48 or 32 bits make a K = 6144 load take up to 3690 cycles, beyond the 3277-cycle budget.
+     - Medium
+     - Rows are 96 bits (16 positions) from two 256x48 macros per bank, with decode reads first.
+     - ``test-ingest`` (K = 6144 loads in 1541 cycles with decode reads), ``top_perf``
+   * - DR-10
+     - With f1 odd, f2 even and P a power of two the bank terms always form a permutation, so a collision status could never fire.
+     - Low
+     - No status bit. The no-collision property is a concurrent assertion, and a non-permutation descriptor completes normally.
+     - Bank assertion in ``htd_bank_net`` in every test, ``top_nonperm``, ``test-dec``
+   * - DR-11
+     - The radix-4 ACS step is estimated at 9 to 10 ns with fast adders and 14 ns with ripple adders against a 12.5 ns period.
+     - Low (risk)
+     - Synthesis maps carry chains to Kogge-Stone adders, and the first synthesis run checks the loop.
+     - ``make synth`` (slow-corner setup slack, see the README)
+
+3 Findings of the second review
+===============================
+
+The second review read the plan and the requirements without running anything. The table lists the cases that held for the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - FR-1
+     - Four K = 40 jobs. The first block arrives with 11 beats. Under length-only framing every later job decodes the previous block's data with a clean status, and a reset in mid-block does the same.
+     - High
+     - Every block's first beat carries ``i_llr_tuser``. A job discards beats until a first beat, and a first beat inside a block ends that block early (specification section 3.3).
+     - ``top_framing`` (a long block followed by clean blocks), ``top_reset``
+   * - FR-2
+     - ITER = 1 with early stop. Half-iteration 1 fails the CRC and half-iteration 2 corrects the block, but the status can only report the natural-pass CRC, so a correct block is marked failed (and the reverse with early stop disabled).
+     - Medium
+     - The output packer computes CRC_PASS over the delivered words. The natural-pass CRC only decides early stop (specification sections 4 and 8).
+     - ``top_crc`` and ``top_awgn`` (CRC_PASS compared with the model on blocks that end after an interleaved pass)
+   * - FR-3
+     - The sequence 6144, 40 (stop after one half-iteration), 6144 needs 192 hard-decision rows while the first block still drains, so the third waits about 130 cycles.
+     - Medium
+     - The hard-decision ring holds three K = 6144 blocks (36 lines of 32 bits per bank).
+     - ``top_perf`` (6144, 40 with CRC stop, 6144 at 25 switch cycles)
+   * - FR-4
+     - An abort of a job that has been handed its context but not its hard-decision space would deliver rows it never wrote.
+     - High
+     - A job enters decode only with its hard-decision lines allocated, and half-iteration 1 always completes, so an abort takes effect at its end at the earliest (specification section 5.4).
+     - ``top_abort`` (abort in the first cycle of decode and in half-iteration 1)
