@@ -4,8 +4,8 @@
 # -----------------------------------------------------------------------------
 # Usage: dv/mutants/run.sh [ID ...]   (default: every row of mutants.tsv)
 # Writes build/mutants/results.tsv with one of: killed, survived, no-build,
-# line-gone, timeout. Only killed counts as caught; a build error or a
-# wall-clock time-out never does.
+# line-gone, timeout. Only killed counts as caught; a build error (a lint
+# warning included, as in make lint) or a wall-clock time-out never does.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -32,7 +32,7 @@ run_one() {
 
   if ! python3 "$root/dv/mutants/mutate.py" apply "$dir" "$file" "$old" "$new" > "$dir/apply.log" 2>&1; then
     verdict=line-gone
-  elif ! (cd "$dir" && verilator --lint-only -Wno-fatal -f rtl/htd_top.f --top-module htd_top) > "$dir/build.log" 2>&1; then
+  elif ! (cd "$dir" && verilator --lint-only -Wall -f rtl/htd_top.f --top-module htd_top) > "$dir/build.log" 2>&1; then
     verdict=no-build
   else
     local status=0
@@ -41,6 +41,8 @@ run_one() {
       verdict=timeout
     elif [ "$(cat "$dir/build/results/$test" 2>/dev/null)" = pass ]; then
       verdict=survived
+    elif grep -q '^%Error: Exiting due to' "$dir/build/test/$test.log" 2>/dev/null; then
+      verdict=no-build
     elif [ "$(cat "$dir/build/results/$test" 2>/dev/null)" = fail ]; then
       verdict=killed
     else

@@ -416,6 +416,9 @@ class htd_test_regs extends htd_test;
       env.write_reg(REG_ERROR, 32'h10, err);
       env.read_reg(REG_ERROR, data, err);
       check(data[ERR_DISCARD], "ERROR.DISCARD cleared in a cycle that discarded a beat");
+      env.write_reg(REG_IRQ_STATUS, 32'h2, err);
+      env.read_reg(REG_IRQ_STATUS, data, err);
+      check(data[1], "IRQ_STATUS.ERROR cleared in a cycle with an error event");
     end
     env.wait_idle();
     env.scoreboard.expect_error(ERR_DISCARD, 1'b1);
