@@ -21,7 +21,7 @@ candidates() {
 }
 
 [ -f "$table" ] || printf 'id\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+next=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sed "s/^0*//" | sort -n | tail -1) + 1))
 
 draw() {
   local class=$1 files=$2 want=$3
@@ -35,5 +35,5 @@ draw() {
 
 control=$((count / 2))
 draw control "$control_files" "$control" >> "$table"
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+next=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sed "s/^0*//" | sort -n | tail -1) + 1))
 draw datapath "$datapath_files" "$((count - control))" >> "$table"
