@@ -5,7 +5,7 @@ Hull-TDEC Design Review
 1 Scope
 =======
 
-The architecture was reviewed before any RTL was written, and a second review of the plan followed. Reviewers worked concrete cases through the plan and reported only faults they could show. Each row gives the failing case, its severity, the fix now in the design or the reason for none, and the test or run that covers it. Every cover named below passes in ``make test`` unless the README says otherwise.
+The architecture was reviewed before any RTL was written, and a second review of the plan followed. Reviewers worked concrete cases through the plan and reported only faults they could show. Each row gives the failing case, its severity, the fix now in the design or the reason for none, and the test or run that covers it. Every test named as a cover runs in ``make test``, and ``make synth`` runs outside CI.
 
 2 Findings of the first review
 ==============================

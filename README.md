@@ -1,0 +1,85 @@
+# Hull-TDEC
+
+Hull-TDEC is a radix-4 LTE turbo decoder engine with up to sixteen SISOs and dynamic compression of its modulo-normalized state metrics, written in SystemVerilog for IHP SG13G2 at 80 MHz. Firmware posts job descriptors over APB4, channel LLRs arrive on an AXI4-Stream input, and hard decisions leave on an AXI4-Stream output with one status word per block.
+
+```
+ APB4 --> htd_apb_regs --> htd_job_ctrl --> htd_ingest <-- AXI4-Stream LLRs (16 x 6 bit)
+              |                 ^  abort       |   |
+              |                 |  by tag      |   v
+              |                 |              | htd_llr_buf  (16 banks x 256 x 96)
+              |                 |    context   v   |
+              |            htd_dec_core <----------+
+              |            iteration control, QPP address generation,
+              |            bank network, a-priori memory, hard-decision ring, CRC
+              |                 |  schedule, LLRs        ^  extrinsics, decisions
+              |                 v                        |
+              |            htd_siso x 16 (radix-4 ACS, LLR unit, window and
+              |            boundary memories behind compressor and restorer)
+              |
+              +-------- htd_out_pack --> AXI4-Stream words + status (32 bit)
+```
+
+## Features
+
+- Code blocks of K = 40 to 6144 bits (multiples of 8), on 16, 8, 4, 2 or 1 SISOs as K allows.
+- QPP coefficients, iteration limit (1 to 8), extrinsic scale and CRC-24 polynomial from each descriptor. The engine holds no table of the standard's parameters.
+- Scaled max-log-MAP with 10-bit modulo state metrics, sliding windows of 32 steps and boundary metrics carried over from the previous iteration.
+- Dynamic state-metric compression (rotation, width evaluation, adaptive shift to 8 bits) in front of every window and boundary memory.
+- CRC-24 early stop, and a CRC check of the delivered bits in the status word.
+- Four-entry descriptor queue, per-stage job contexts, abort by job tag, framing checks with a first-beat marker.
+- Build options `COMPRESS_EN` and `EARLY_STOP_EN`.
+
+The interface is specified in `doc/interface.rst`, the microarchitecture is described in `doc/architecture.rst`, and the design review is kept in `doc/design_review.rst`. The register map for software is `include/htd_regs.h`.
+
+## Building and testing
+
+The test command is
+
+```
+make -j$(nproc) lint test elab
+```
+
+`make lint` runs Verilator `-Wall` and slang on the four builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1). `make test` runs the unit and top-level tests and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs what it needs, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`. `make synth`, `make ber` and `make ber-quick` run outside CI.
+
+The tools are Verilator 5.052, slang, Yosys 0.69 with its built-in slang front end, SymbiYosys with Yices, Verible, OpenROAD and g++. The IHP SG13G2 kit is read from `$PDK_ROOT` and nothing of it is copied into the repository.
+
+Unit testbenches exist for the hardest units (SISO, decode core, ingest, register file, packer, compressor). The top-level testbench in `dv/tb` is class-based and constrained-random, with a scoreboard that checks every hard-decision bit and status field against the bit-exact C++ reference model in `dv/model`, called through DPI-C. The reference model and the top-level tests were written from `doc/interface.rst` without reading the RTL. `doc/test_plan.rst` maps the features to the tests and lists the cover points.
+
+## Measured results
+
+The table lists the measured figures against the requirements' targets, with the make target that measured each.
+
+| Figure | Measured | Target | Make target |
+|---|---|---|---|
+| Cycles per block, K = 6144, six iterations, back to back, no early stop | 2796 | at most 3277 | `make test` (`test-top-perf`) |
+| Throughput at 80 MHz, same case | 175.8 Mb/s | at least 150 Mb/s | `make test` (`test-top-perf`) |
+| Switch cycles at each block start of 6144, 1024, 6144 and 6144, 40 (CRC stop after one half-iteration), 48 and 6144, 40, 6144 | 25 | at most 40 | `make test` (`test-top-perf`) |
+| Starved cycles in the same sequences | 0 | reported | `make test` (`test-top-perf`) |
+| Output words per cycle, K = 6144, no backpressure | 1.00 | 1 | `make test` (`test-top-perf`) |
+| K = 6144 load time with decode reads taking two of every eight cycles | 1541 cycles | about 1600 | `make test` (`test-ingest`) |
+| State-metric memory bits, compressed / uncompressed build | 40,832 / 56,320 = 72.5 % | at most 78 % | `make test` (`test-sm-bits`) |
+| 1 % FER point, K = 6144, six iterations, compressed build | 0.842 dB | | `make ber` |
+| 1 % FER point, uncompressed build | 0.842 dB (compressed is 0.000 dB away) | within 0.1 dB | `make ber` |
+| 1 % FER point, floating-point max-log-MAP | 0.655 dB (compressed is 0.187 dB away) | within 0.3 dB | `make ber` |
+| Line and branch coverage of `rtl/` (default build) | 99.9 % and 99.5 %, 98 of 98 cover points | 90 % | `make coverage` |
+| Formal proofs (all unbounded, abc pdr) | 11 of 11 pass | all | `make formal` |
+| Mutants killed | MUTANTS | all | `make mutants` |
+| Synthesis, default build | SYNTH | | `make synth` |
+
+The error-rate sweep decodes the same frames with the compressed build, the uncompressed build (both with the bit-exact model) and the NumPy floating-point max-log-MAP model (`dv/model/float_ref.py`, one window per block). It runs from 0.45 to 1.05 dB in steps of 0.05 dB with 2000 frames per point, f1 = 263, f2 = 480 and SCALE 12. The 95 % intervals of the crossings (Wilson bounds at each point) are 0.823 to 0.874 dB for both fixed-point builds and 0.642 to 0.673 dB for floating point. The compressed and uncompressed builds made the same decision on every frame. The channel quantiser multiplies 2y/σ² by 4, a factor chosen from a 200-frame trial at 0.7 dB before the sweep, so that trial's frames do not form an independent check of it. A side run with one window over the whole block showed that the 32-step windows account for nearly all of the distance to floating point.
+
+The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs: one-line RTL faults drawn with `shuf` by `dv/mutants/draw.sh`, half in control files and half in datapath files, each with the unit test that runs against it. `dv/mutants/run.sh` applies each to a copy of the repository. Row M12 left the table because its fault (a declaration width) fails lint and so does not build, and two rows were drawn to replace it.
+
+## Known issues
+
+Each line below is a failing check, a missed target, a feature not yet built or a weakness found, with its reason.
+
+- `make pnr` is not built yet. No layout of the block (whole or at reduced size) has been run, so routed timing at the slow and fast corners, the hold repair and the gate-level test from unknown state are all outstanding. This blocks a release.
+- The synthesis timing figures come from the netlist before placement, with wire-load models and OpenROAD buffer trees on high-fanout nets. Hold slack at the SRAM data inputs is negative there (SLOWHOLD at the slow corner), because no hold repair runs before placement.
+- The output runs one cycle slower per segment when L is not a multiple of 32, and the packer leaves two idle cycles between blocks. The one-word-per-cycle figure above holds for K = 6144.
+- Coverage misses the saturation arm of the 32-bit idle and decode counters in `htd_iter_ctrl`, which needs 2^32 cycles without a block start, and the two arms of the `sat_v` function in `htd_siso`, which run but which Verilator 5.052 does not count inside a function.
+- With coefficients that form no permutation, a read and a write can meet on one a-priori word, and the read is dropped. The specification leaves those decisions unspecified, and the block still returns one status word and K bits.
+- Under the metric bound the compressor never applies a shift of 2, so one bit of every compressed word is never used.
+- The proofs do not show that a loaded job always starts decoding once the packer drains, or that each SISO reaches the sub-bank that holds its position. The second rests on the bit-exact simulations.
+- The switch cycles (25) are above the architecture's estimate of about 15, because a job starts only after the previous job's stop decision. The target of 40 is met.
+- The sixteen SISOs take about 8.4 mm2 of the estimated die, more than all SRAM macros, mostly in flip-flop state-metric and pipeline storage.
