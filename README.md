@@ -63,7 +63,7 @@ The table lists the measured figures against the requirements' targets, with the
 | 1 % FER point, floating-point max-log-MAP | 0.655 dB (compressed is 0.187 dB away) | within 0.3 dB | `make ber` |
 | Line and branch coverage of `rtl/` (default build) | 99.9 % and 99.5 %, 98 of 98 cover points | 90 % | `make coverage` |
 | Formal proofs (all unbounded, abc pdr) | 11 of 11 pass | all | `make formal` |
-| Mutants killed | MUTANTS | all | `make mutants` |
+| Mutants killed (deliberate test bugs) | 31 of 31 | all | `make mutants` |
 | Synthesis, default build | SYNTH | | `make synth` |
 
 The error-rate sweep decodes the same frames with the compressed build, the uncompressed build (both with the bit-exact model) and the NumPy floating-point max-log-MAP model (`dv/model/float_ref.py`, one window per block). It runs from 0.45 to 1.05 dB in steps of 0.05 dB with 2000 frames per point, f1 = 263, f2 = 480 and SCALE 12. The 95 % intervals of the crossings (Wilson bounds at each point) are 0.823 to 0.874 dB for both fixed-point builds and 0.642 to 0.673 dB for floating point. The compressed and uncompressed builds made the same decision on every frame. The channel quantiser multiplies 2y/σ² by 4, a factor chosen from a 200-frame trial at 0.7 dB before the sweep, so that trial's frames do not form an independent check of it. A side run with one window over the whole block showed that the 32-step windows account for nearly all of the distance to floating point.
