@@ -64,7 +64,11 @@ The table lists the measured figures against the requirements' targets, with the
 | Line and branch coverage of `rtl/` (default build) | 99.9 % and 99.5 %, 98 of 98 cover points | 90 % | `make coverage` |
 | Formal proofs (all unbounded, abc pdr) | 11 of 11 pass | all | `make formal` |
 | Mutants killed (deliberate test bugs) | 31 of 31 | all | `make mutants` |
-| Synthesis, default build | SYNTH | | `make synth` |
+| Synthesis, default build: cells and area | 602,659 cells (113,766 flip-flops), 14.48 mm2 with the macros | | `make synth` |
+| SRAM macros | 32 RM_IHPSG13_1P_256x48, 32 RM_IHPSG13_2P_256x8 | | `make synth` |
+| Setup slack at 80 MHz before placement, slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corner | +2.97 ns and +3.94 ns | at least 0 | `make synth` |
+
+`make synth` maps the design with Yosys (carry chains as Kogge-Stone adders) onto the IHP SG13G2 cells of the slow corner and times it with OpenROAD at both corners. The sixteen SISOs are identical, so Yosys shares their common schedule registers, and OpenROAD builds buffer trees for those nets before timing. Resets are false paths before placement, because they are not yet buffered. The worst setup path runs from `i_psel` to `o_pslverr` through the APB decode, within the port budgets of `syn/htd.sdc` (30 % of the period on each side).
 
 The error-rate sweep decodes the same frames with the compressed build, the uncompressed build (both with the bit-exact model) and the NumPy floating-point max-log-MAP model (`dv/model/float_ref.py`, one window per block). It runs from 0.45 to 1.05 dB in steps of 0.05 dB with 2000 frames per point, f1 = 263, f2 = 480 and SCALE 12. The 95 % intervals of the crossings (Wilson bounds at each point) are 0.823 to 0.874 dB for both fixed-point builds and 0.642 to 0.673 dB for floating point. The compressed and uncompressed builds made the same decision on every frame. The channel quantiser multiplies 2y/σ² by 4, a factor chosen from a 200-frame trial at 0.7 dB before the sweep, so that trial's frames do not form an independent check of it. A side run with one window over the whole block showed that the 32-step windows account for nearly all of the distance to floating point.
 
@@ -75,7 +79,7 @@ The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs: one-line R
 Each line below is a failing check, a missed target, a feature not yet built or a weakness found, with its reason.
 
 - `make pnr` is not built yet. No layout of the block (whole or at reduced size) has been run, so routed timing at the slow and fast corners, the hold repair and the gate-level test from unknown state are all outstanding. This blocks a release.
-- The synthesis timing figures come from the netlist before placement, with wire-load models and OpenROAD buffer trees on high-fanout nets. Hold slack at the SRAM data inputs is negative there (SLOWHOLD at the slow corner), because no hold repair runs before placement.
+- The synthesis timing figures come from the netlist before placement, with wire-load models and OpenROAD buffer trees on high-fanout nets. Hold slack at the SRAM data inputs is negative there (-0.70 ns at the slow corner and -0.41 ns at the fast corner), because no hold repair runs before placement.
 - The output runs one cycle slower per segment when L is not a multiple of 32, and the packer leaves two idle cycles between blocks. The one-word-per-cycle figure above holds for K = 6144.
 - Coverage misses the saturation arm of the 32-bit idle and decode counters in `htd_iter_ctrl`, which needs 2^32 cycles without a block start, and the two arms of the `sat_v` function in `htd_siso`, which run but which Verilator 5.052 does not count inside a function.
 - With coefficients that form no permutation, a read and a write can meet on one a-priori word, and the read is dropped. The specification leaves those decisions unspecified, and the block still returns one status word and K bits.
