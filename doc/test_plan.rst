@@ -28,6 +28,7 @@ Test             Seed                         Content
 ``top_random``   ``random_mix``               Constrained-random mix with faults, aborts, invalid posts and a reset
 ``top_stress``   ``short_block_stress``       Short blocks with many faults, aborts, invalid posts and three resets
 ``top_smoke``    ``smoke_build``              Short run for the reduced builds
+``top_ber``      ``ber_frames``               Error-rate sweep frames at K = 6144 on the compressed and uncompressed builds
 ``top_long``     ``long_sweep``               Longer random sweep with a tag wrap, outside CI
 ===============  ===========================  ==================================================================================
 

@@ -56,9 +56,9 @@ define tb_run
 endef
 
 # every directed and random test on the default build
-TB_TESTS := k40 siso b2b erasure awgn wrap crc nonperm framing regs abort reset perf random stress
+TB_TESTS := k40 siso b2b erasure awgn wrap crc nonperm framing regs abort reset perf random stress ber
 
-TB_TARGETS := $(TB_TESTS:%=test-top-%) test-top-init \
+TB_TARGETS := $(TB_TESTS:%=test-top-%) test-top-init test-top-ber-cmp0-es1 \
               $(filter-out test-top-smoke-$(TB_DEFAULT),$(BUILDS:%=test-top-smoke-%))
 
 TEST_TARGETS += $(TB_TARGETS)
@@ -72,6 +72,10 @@ $(TB_TESTS:%=test-top-%): test-top-%: $(call tb_binary,$(TB_DEFAULT))
 
 $(BUILDS:%=test-top-smoke-%): test-top-smoke-%: $(TB_DIR)/%/htd_tb
 	$(call tb_run,$@,$*,top_smoke)
+
+# the same sweep frames on the uncompressed build
+test-top-ber-cmp0-es1: $(TB_DIR)/cmp0-es1/htd_tb
+	$(call tb_run,$@,cmp0-es1,top_ber)
 
 # one short test from several random initial states; every state must pass
 TB_INIT_SEEDS := 1 2 3 4 5 6 7 8

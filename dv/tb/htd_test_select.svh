@@ -20,6 +20,7 @@ function automatic string test_seed(string name);
     "top_random":  return "random_mix";
     "top_stress":  return "short_block_stress";
     "top_smoke":   return "smoke_build";
+    "top_ber":     return "ber_frames";
     "top_long":    return "long_sweep";
     default:       return "";
   endcase
@@ -37,6 +38,7 @@ endfunction
 
 function automatic htd_test make_test(string name, htd_env env);
   htd_test_k40     k40;
+  htd_test_ber     ber;
   htd_test_siso    siso;
   htd_test_b2b     b2b;
   htd_test_erasure erasure;
@@ -121,6 +123,10 @@ function automatic htd_test make_test(string name, htd_env env);
     "top_long": begin
       long_sweep = new(env);
       return long_sweep;
+    end
+    "top_ber": begin
+      ber = new(env);
+      return ber;
     end
     default: return null;
   endcase

@@ -446,3 +446,41 @@ class htd_test_smoke extends htd_test;
           ));
   endtask
 endclass
+
+// -----------------------------------------------------------------------------
+// Frames of the error-rate sweep, near its 1 % point
+// -----------------------------------------------------------------------------
+
+class htd_test_ber extends htd_test;
+  // K = 6144 with f1 = 263, f2 = 480, six iterations, SCALE 12 and no CRC,
+  // on the first frame seeds of make ber
+  localparam int BER_SEED   = 24900;
+  localparam int BER_FRAMES = 3;
+
+  function new(htd_env environment);
+    super.new(environment);
+  endfunction
+
+  task body();
+    htd_job jobs[$];
+    set_traffic(0, 1000);
+    for (int frame = 0; frame < BER_FRAMES; frame++) begin
+      htd_job job;
+      job = new();
+      job.set_desc(6144, 6, 12, 1'b0, 24'h0, CHAN_AWGN, 85);
+      job.qpp_kind  = QPP_FIXED;
+      job.f1        = 263;
+      job.f2        = 480;
+      job.chan_seed = BER_SEED + frame;
+      env.prepare(job);
+      jobs.push_back(job);
+    end
+    run_jobs(jobs);
+    info($sformatf(
+         "decoded %0d sweep frames at 0.85 dB, %0d frame errors, %0d bit errors",
+         env.scoreboard.decoded_frames,
+         env.scoreboard.frame_errors,
+         env.scoreboard.bit_errors
+         ));
+  endtask
+endclass
