@@ -43,7 +43,7 @@ make -j$(nproc) lint test elab
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its built-in slang front end, SymbiYosys with Yices, Verible, OpenROAD and g++. The IHP SG13G2 kit is read from `$PDK_ROOT` and nothing of it is copied into the repository.
 
-Unit testbenches exist for the hardest units (SISO, decode core, ingest, register file, packer, compressor). The top-level testbench in `dv/tb` is class-based and constrained-random, with a scoreboard that checks every hard-decision bit and status field against the bit-exact C++ reference model in `dv/model`, called through DPI-C. The reference model and the top-level tests were written from `doc/interface.rst` without reading the RTL. `doc/test_plan.rst` maps the features to the tests and lists the cover points.
+Unit testbenches exist for the hardest units (SISO, decode core, ingest, register file, packer, compressor). The top-level testbench in `dv/tb` is class-based and constrained-random, with a scoreboard that checks every hard-decision bit and status field against the bit-exact C++ reference model in `dv/model`, called through DPI-C. The reference model and nearly all of the top-level tests were written from `doc/interface.rst` without reading the RTL. `doc/test_plan.rst` maps the features to the tests and lists the cover points.
 
 ## Measured results
 
