@@ -3,13 +3,13 @@
 // -----------------------------------------------------------------------------
 
 module htd_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4,
-  localparam int AW  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int LW  = $clog2(DEPTH + 1)
+  parameter  int WIDTH = 8,
+  parameter  int DEPTH = 4,
+  localparam int AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int LW    = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   input  logic             i_push,
   input  logic [WIDTH-1:0] i_data,
@@ -19,7 +19,7 @@ module htd_fifo #(
   output logic [WIDTH-1:0] o_data,
   output logic             o_empty,
 
-  output logic [LW-1:0]    o_level
+  output logic [LW-1:0] o_level
 );
 
   // ===========================================================================
@@ -66,22 +66,22 @@ module htd_fifo #(
   // Storage
   // ===========================================================================
 
-  logic [AW-1:0]    rd_addr [1];
-  logic [WIDTH-1:0] rd_data [1];
+  logic [   AW-1:0] rd_addr[1];
+  logic [WIDTH-1:0] rd_data[1];
 
   assign rd_addr[0] = rd_ptr_r;
 
   htd_regfile #(
-    .DEPTH    (DEPTH),
-    .WIDTH    (WIDTH),
-    .RD_PORTS (1)
+    .DEPTH   (DEPTH),
+    .WIDTH   (WIDTH),
+    .RD_PORTS(1)
   ) u_store (
-    .i_clk     (i_clk),
-    .i_wr_en   (push),
-    .i_wr_addr (wr_ptr_r),
-    .i_wr_data (i_data),
-    .i_rd_addr (rd_addr),
-    .o_rd_data (rd_data)
+    .i_clk    (i_clk),
+    .i_wr_en  (push),
+    .i_wr_addr(wr_ptr_r),
+    .i_wr_data(i_data),
+    .i_rd_addr(rd_addr),
+    .o_rd_data(rd_data)
   );
 
   assign o_data  = rd_data[0];
@@ -94,18 +94,18 @@ module htd_fifo #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> !o_full)
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
   else $error("htd_fifo: push into a full queue");
 
-  a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop |-> !o_empty)
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
   else $error("htd_fifo: pop from an empty queue");
 
   // the level can only pass DEPTH when its width leaves room for it
   if (DEPTH < (1 << LW) - 1) begin : g_level_check
-    a_level_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      level_r <= LW'(DEPTH));
+    a_level_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LW'(DEPTH));
   end
 `endif
 
