@@ -14,7 +14,8 @@ INGEST_INIT_SEED := 2718
 
 # One binary per EARLY_STOP_EN value. Each prints its own count and the
 # closing line adds them up. A run without a count, or one that exits
-# non-zero with none failed, counts as a failure.
+# non-zero with none failed, counts as a failure. Once a build has failed
+# the next one is skipped, because the target has failed already.
 test-ingest:
 	$(call run_test,test-ingest, \
 	  passed=0; failed=0; \
@@ -34,6 +35,7 @@ test-ingest:
 	    build_passed=$${count%% *}; rest=$${count#*$(comma) }; build_failed=$${rest%% *}; \
 	    if [ $$status -ne 0 ] && [ $$build_failed -eq 0 ]; then build_failed=1; fi; \
 	    passed=$$((passed + build_passed)); failed=$$((failed + build_failed)); \
+	    [ $$failed -eq 0 ] || break; \
 	  done; \
 	  echo "$$passed passed$(comma) $$failed failed"; \
 	  [ $$failed -eq 0 ])
