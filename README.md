@@ -39,7 +39,7 @@ The test command is
 make -j$(nproc) lint test elab
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the four builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1). `make test` runs the unit and top-level tests and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs what it needs, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`. `make synth`, `make ber` and `make ber-quick` run outside CI.
+`make lint` runs Verilator `-Wall` and slang on the four builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1). `make test` runs the unit and top-level tests and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs what it needs, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`. `make synth`, `make ber` and `make ber-quick` run outside CI. On an 8-core machine the CI run took 52 minutes: about 6 for lint, test and elab, 10 for coverage and formal, and the rest for the mutants.
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its built-in slang front end, SymbiYosys with Yices, Verible, OpenROAD and g++. The IHP SG13G2 kit is read from `$PDK_ROOT` and nothing of it is copied into the repository.
 
@@ -86,4 +86,5 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 - Under the metric bound the compressor never applies a shift of 2, so one bit of every compressed word is never used.
 - The proofs do not show that a loaded job always starts decoding once the packer drains, or that each SISO reaches the sub-bank that holds its position. The second rests on the bit-exact simulations.
 - The switch cycles (25) are above the architecture's estimate of about 15, because a job starts only after the previous job's stop decision. The target of 40 is met.
+- The CI run (52 minutes on 8 cores, most of it mutants) is past the half-hour aim, and on a 2-core machine it would take several times as long.
 - The sixteen SISOs take about 8.4 mm2 of the estimated die, more than all SRAM macros, mostly in flip-flop state-metric and pipeline storage.
