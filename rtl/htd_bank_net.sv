@@ -87,6 +87,7 @@ module htd_bank_net
     return BANK_W'((TERM_W'(base_bank) + product) & mask);
   endfunction
 
+  /* verilator coverage_off */  // assertion helper, its arm runs only on a bank collision
   function automatic logic banks_distinct(input logic [BANK_W-1:0] bank[P_MAX],
                                           input logic [P_MAX-1:0] active);
     logic ok;
@@ -100,6 +101,7 @@ module htd_bank_net
     end
     return ok;
   endfunction
+  /* verilator coverage_on */
 
   // ===========================================================================
   // Read path

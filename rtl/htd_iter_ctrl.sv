@@ -234,7 +234,9 @@ module htd_iter_ctrl
           end
         end
       end
+      /* verilator coverage_off */  // unreachable, each of the four states has its own arm
       default: ;
+      /* verilator coverage_on */
     endcase
 
     if (start) begin

@@ -183,6 +183,7 @@ module htd_llr_r4
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  /* verilator coverage_off */  // assertions only, whose checks fail only on a metric out of range
   localparam int HALF_MODULUS = 1 << (SM_W - 1);
 
   function automatic int spread(input sm_vec_t norm);
@@ -238,6 +239,7 @@ module htd_llr_r4
     $error(
         "htd_llr_r4: Lambda %0d %0d does not fit %0d bits", lambda_wide[0], lambda_wide[1], LAM_W
     );
+  /* verilator coverage_on */
 `endif
 
 endmodule

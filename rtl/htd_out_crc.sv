@@ -92,7 +92,9 @@ module htd_out_crc
           table_valid_nxt = 1'b1;
         end
       end
+      /* verilator coverage_off */  // unreachable, both table states have their own arm
       default: table_state_nxt = TABLE_IDLE;
+      /* verilator coverage_on */
     endcase
   end
 
