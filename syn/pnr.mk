@@ -1,0 +1,27 @@
+# -----------------------------------------------------------------------------
+# pnr.mk : reduced-size layout and gate-level checks (outside CI)
+# -----------------------------------------------------------------------------
+
+PNR_DIR     ?= $(BUILD)/pnr
+PNR_CORES   ?= $(shell nproc)
+PNR_RESULTS  = $(PNR_DIR)/results/ihp-sg13g2/htd/base
+PNR_REPORTS  = $(PNR_DIR)/reports/ihp-sg13g2/htd/base
+PNR_LOGS     = $(PNR_DIR)/logs/ihp-sg13g2/htd/base
+PNR_FLOW     = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+               NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-flow pnr-report
+
+# flow, report and gate-level checks of the routed netlist
+pnr: pnr-report
+	$(MAKE) --no-print-directory gl-sim gl-xreset GL_NETLIST=$(PNR_RESULTS)/6_final.v
+
+pnr-flow:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PDK_ROOT)" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	TMPDIR=/tmp $(PNR_FLOW) finish
+
+pnr-report: pnr-flow
+	python3 syn/pnr_report.py $(PNR_DIR)
