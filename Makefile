@@ -133,7 +133,7 @@ define run_test
 	fi
 endef
 
-TEST_FRAGMENTS := $(sort $(wildcard dv/*.mk)) syn/syn.mk syn/pnr.mk
+TEST_FRAGMENTS := $(sort $(wildcard dv/*.mk)) syn/syn.mk syn/pnr.mk syn/gl.mk
 
 include $(TEST_FRAGMENTS)
 

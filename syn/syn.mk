@@ -33,4 +33,3 @@ synth:
 	  SYN_STD_LIB=$(STD_LIB)/sg13g2_stdcell_fast_1p32V_m40C.lib SYN_MACRO_LIBS="$(fast_libs)" \
 	  SYN_LEFS="$(syn_lefs)" openroad -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta_fast.log 2>&1
 	python3 syn/summary.py $(SYN_OUT)
-include syn/gl.mk
