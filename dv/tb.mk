@@ -56,7 +56,7 @@ define tb_run
 endef
 
 # every directed and random test on the default build
-TB_TESTS := k40 siso b2b erasure awgn wrap crc nonperm framing regs abort reset perf random stress ber
+TB_TESTS := k40 siso b2b erasure awgn wrap crc nonperm framing regs abort reset perf random stress ber table
 
 TB_TARGETS := $(TB_TESTS:%=test-top-%) test-top-init test-top-ber-cmp0-es1 \
               $(filter-out test-top-smoke-$(TB_DEFAULT),$(BUILDS:%=test-top-smoke-%))
@@ -96,3 +96,37 @@ test-top-init: $(call tb_binary,$(TB_DEFAULT))
 # longer random sweep with a tag wrap, outside CI
 test-top-long: $(call tb_binary,$(TB_DEFAULT))
 	$(call tb_run,$@,$(TB_DEFAULT),top_long)
+
+# =============================================================================
+# Reduced array of the layout
+# =============================================================================
+
+TB_P2_DIR     := $(BUILD)/tb-p2
+TB_P2_DEFINES := -DHTD_P_MAX=2 -DHTD_L_MAX=64
+TB_P2_TESTS   := top_gate top_smoke
+
+$(TB_P2_DIR)/htd_tb: $(TB_DEPS)
+	@mkdir -p $(TB_P2_DIR)
+	@echo "[tb] build p2"
+	@$(VERILATOR) $(TB_VFLAGS) $(TB_P2_DEFINES) -GCOMPRESS_EN=1 -GEARLY_STOP_EN=1 \
+	  -f $(FILELIST) $(TB_SOURCES) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  $(addprefix $(CURDIR)/,$(MODEL_DPI_SOURCES)) -Mdir $(TB_P2_DIR)/obj -o htd_tb \
+	  -j $(SIM_JOBS) > $(TB_P2_DIR)/build.log 2>&1 \
+	  || { tail -30 $(TB_P2_DIR)/build.log; exit 1; }
+	@cp $(TB_P2_DIR)/obj/htd_tb $@
+
+TEST_TARGETS += test-top-p2
+
+.PHONY: test-top-p2
+
+# both tests run, and each must pass
+test-top-p2: $(TB_P2_DIR)/htd_tb
+	$(call run_test,$@, \
+	  mkdir -p $(TEST_DIR)/$@ && failed=0 \
+	  && for test in $(TB_P2_TESTS); do \
+	    $(TB_P2_DIR)/htd_tb +TEST=$$test +verilator+rand+reset+2 +verilator+seed+$(TB_INIT_SEED) \
+	      +verilator+quiet | tee $(TEST_DIR)/$@/$$test.log \
+	    && grep -qE '^[0-9]+ passed$(comma) 0 failed$$' $(TEST_DIR)/$@/$$test.log \
+	    || failed=$$((failed + 1)); \
+	  done \
+	  && [ $$failed -eq 0 ])

@@ -43,6 +43,14 @@ Entry* find_decoded(int id, const char* caller) {
   return entry;
 }
 
+// Refuses an array the RTL cannot be built with. A C caller that declares the
+// function without the last two arguments then fails instead of decoding with
+// stray values.
+bool array_valid(int p_max, int l_max) {
+  const bool power_of_two = p_max >= 1 && p_max <= htd::kDefaultPMax && (p_max & (p_max - 1)) == 0;
+  return power_of_two && l_max >= htd::kMinSegment && l_max % 2 == 0;
+}
+
 }  // namespace
 
 extern "C" {
@@ -104,7 +112,7 @@ void htd_blk_free(int id) {
 // -----------------------------------------------------------------------------
 
 void htd_model_run(int id, int iter_limit, int scale, int es_en, int poly, int abort_after_half,
-                   int compress_en, int early_stop_en) {
+                   int compress_en, int early_stop_en, int p_max, int l_max) {
   std::lock_guard<std::mutex> guard(g_lock);
   Entry*                      entry = find(id, "htd_model_run");
   if (!entry) return;
@@ -112,6 +120,8 @@ void htd_model_run(int id, int iter_limit, int scale, int es_en, int poly, int a
   htd::Build build;
   build.compress_en   = compress_en != 0;
   build.early_stop_en = early_stop_en != 0;
+  build.p_max         = p_max;
+  build.l_max         = l_max;
 
   htd::Job job;
   job.k                = entry->block.k;
@@ -124,7 +134,9 @@ void htd_model_run(int id, int iter_limit, int scale, int es_en, int poly, int a
   job.abort_after_half = abort_after_half;
 
   std::string reason;
-  if (!htd::descriptor_valid(build, job, &reason)) {
+  const bool  sized = array_valid(p_max, l_max);
+  if (!sized) reason = "no array of P_MAX " + std::to_string(p_max) + " and L_MAX " + std::to_string(l_max);
+  if (!sized || !htd::descriptor_valid(build, job, &reason)) {
     std::fprintf(stderr, "htd_dpi: htd_model_run: block %d: invalid descriptor (%s)\n", id, reason.c_str());
     entry->result = htd::Result();
     entry->words.clear();

@@ -24,7 +24,7 @@ void htd_blk_get_beat(int id, int idx, svBitVecVal* data);
 void htd_blk_set_beat(int id, int idx, const svBitVecVal* data);
 int  htd_blk_info_bit(int id, int pos);
 void htd_model_run(int id, int iter_limit, int scale, int es_en, int poly, int abort_after_half,
-                   int compress_en, int early_stop_en);
+                   int compress_en, int early_stop_en, int p_max, int l_max);
 int  htd_model_halves(int id);
 int  htd_model_cause(int id);
 int  htd_model_crc_checked(int id);
@@ -712,7 +712,7 @@ void test_dpi() {
     check(tail_bad == 0, "K=%d: %d tail lanes wrong", k, tail_bad);
 
     // model through the DPI layer
-    htd_model_run(id, 2, 12, 1, static_cast<int>(kCrc24A), 0, 1, 1);
+    htd_model_run(id, 2, 12, 1, static_cast<int>(kCrc24A), 0, 1, 1, kDefaultPMax, kDefaultLMax);
     const int words    = (k + 31) / 32;
     int       word_bad = 0;
     for (int w = 0; w < words; ++w) {
@@ -756,7 +756,7 @@ void test_dpi() {
     ref.f1         = 7;
     ref.f2         = 16;
     const Result r = decode(make_build(true, true), make_job(ref, 4, 12, false, 0, 0), llrs);
-    htd_model_run(id, 4, 12, 0, 0, 0, 1, 1);
+    htd_model_run(id, 4, 12, 0, 0, 0, 1, 1, kDefaultPMax, kDefaultLMax);
     const std::vector<uint32_t> words = output_words(r.hd);
     check(static_cast<uint32_t>(htd_model_word(id, 0)) == words[0] &&
               static_cast<uint32_t>(htd_model_word(id, 1)) == words[1] && htd_model_halves(id) == 8,

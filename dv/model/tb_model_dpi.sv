@@ -40,7 +40,9 @@ module tb_model_dpi;
     input int poly,
     input int abort_after_half,
     input int compress_en,
-    input int early_stop_en
+    input int early_stop_en,
+    input int p_max,
+    input int l_max
   );
   import "DPI-C" function int htd_model_halves(input int id);
   import "DPI-C" function int htd_model_cause(input int id);
@@ -73,10 +75,19 @@ module tb_model_dpi;
   localparam int SEED_QPP = 32'h0000_0a9b;
   localparam int MODE_NOISE = 2;
   localparam int MODE_ERASURE = 1;
+  localparam int MODE_RANDOM = 3;
+  localparam int CAUSE_LIMIT = 0;
   localparam int CAUSE_EARLY = 1;
   localparam int CAUSE_ABORT = 2;
   localparam int K_SMALL = 40;
   localparam int K_LARGE = 6144;
+  localparam int K_PAIR = 128;
+  localparam int K_OVER = 136;
+  localparam int K_LONG = 1000;
+  localparam int P_MAX_FULL = 16;
+  localparam int L_MAX_FULL = 384;
+  localparam int P_MAX_LAYOUT = 2;
+  localparam int L_MAX_LAYOUT = 64;
 
   int passed = 0;
   int failed = 0;
@@ -106,6 +117,7 @@ module tb_model_dpi;
     int        word;
     bit [95:0] beat;
     bit [95:0] back;
+    int        layout_words[4];
 
     // interleaver
     check(htd_qpp_is_perm(K_SMALL, 3, 10) == 1, "K=40 f1=3 f2=10 is a permutation");
@@ -126,7 +138,7 @@ module tb_model_dpi;
     check(wrong == 0, "systematic lanes follow the info bits");
 
     // decode with early stop
-    htd_model_run(id, 4, 12, 1, CRC24A, 0, 1, 1);
+    htd_model_run(id, 4, 12, 1, CRC24A, 0, 1, 1, P_MAX_FULL, L_MAX_FULL);
     check(htd_model_halves(id) == 1, "noiseless block stops after half 1");
     check(htd_model_cause(id) == CAUSE_EARLY, "cause early stop");
     check(htd_model_crc_checked(id) == 1 && htd_model_crc_pass(id) == 1, "CRC checked and passed");
@@ -147,7 +159,7 @@ module tb_model_dpi;
     for (int i = 0; i < htd_blk_beats(id); i++) htd_blk_set_beat(id, i, '0);
     htd_blk_get_beat(id, 0, back);
     check(back == '0, "beat override read back");
-    htd_model_run(id, 4, 12, 0, 0, 1, 0, 0);
+    htd_model_run(id, 4, 12, 0, 0, 1, 0, 0, P_MAX_FULL, L_MAX_FULL);
     check(htd_model_halves(id) == 1 && htd_model_cause(id) == CAUSE_ABORT, "abort after half 1");
     check(htd_model_word(id, 0) == 0 && htd_model_word(id, 1) == 0,
           "erased block decodes to zeros");
@@ -157,6 +169,34 @@ module tb_model_dpi;
     id = htd_chan_block(K_LARGE, 263, 480, CRC24A, SEED_BLOCK, 0.0, MODE_ERASURE);
     htd_blk_get_beat(id, 1152, beat);
     check(htd_blk_beats(id) == 1153 && beat == '0, "K=6144 erasure block");
+    htd_blk_free(id);
+
+    // segmentation follows the array size
+    check(htd_qpp_random(K_PAIR, SEED_QPP, f1, f2) == 1, "random QPP at K=128");
+    id = htd_chan_block(K_PAIR, f1, f2, 0, SEED_BLOCK, 0.0, MODE_RANDOM);
+    htd_model_run(id, 1, 16, 0, 0, 0, 1, 1, P_MAX_LAYOUT, L_MAX_LAYOUT);
+    check(htd_model_halves(id) == 2 && htd_model_cause(id) == CAUSE_LIMIT, "K=128 on two SISOs");
+    foreach (layout_words[w]) layout_words[w] = htd_model_word(id, w);
+    htd_model_run(id, 1, 16, 0, 0, 0, 1, 1, P_MAX_FULL, L_MAX_FULL);
+    wrong = 0;
+    foreach (layout_words[w]) if (htd_model_word(id, w) != layout_words[w]) wrong++;
+    check(wrong > 0, "two segments of 64 decode like four of 32");
+    htd_blk_free(id);
+
+    // validity against K_MAX and L_MAX
+    id = htd_chan_block(K_OVER, 1, 34, 0, SEED_BLOCK, 0.0, MODE_RANDOM);
+    htd_model_run(id, 1, 16, 0, 0, 0, 1, 1, P_MAX_LAYOUT, L_MAX_LAYOUT);
+    check(htd_model_cause(id) == -1, "K=136 above K_MAX of 128 decoded");
+    htd_model_run(id, 1, 16, 0, 0, 0, 1, 1, P_MAX_FULL, L_MAX_FULL);
+    check(htd_model_cause(id) == CAUSE_LIMIT, "K=136 refused on the full array");
+    htd_blk_free(id);
+    id = htd_chan_block(K_LONG, 3, 10, 0, SEED_BLOCK, 0.0, MODE_RANDOM);
+    htd_model_run(id, 1, 16, 0, 0, 0, 1, 1, P_MAX_FULL, L_MAX_LAYOUT);
+    check(htd_model_cause(id) == -1, "K=1000 with segments of 250 above L_MAX 64 decoded");
+    htd_model_run(id, 1, 16, 0, 0, 0, 1, 1, P_MAX_FULL, L_MAX_FULL);
+    check(htd_model_cause(id) == CAUSE_LIMIT, "K=1000 refused on the full array");
+    htd_model_run(id, 1, 16, 0, 0, 0, 1, 1, 3, L_MAX_FULL);
+    check(htd_model_cause(id) == -1, "P_MAX 3 taken as an array size");
     htd_blk_free(id);
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -268,7 +268,7 @@ class htd_scoreboard;
     // the model on the beats the decoder saw
     if (job.view_done && job.data_defined()) begin
       htd_model_run(job.model_id, job.iter, job.scale, int'(job.esen), int'(job.poly), 0,
-                    int'(build_compress), int'(build_early_stop));
+                    int'(build_compress), int'(build_early_stop), build_p_max, build_l_max);
       if (aborted && job.abort_cycles.size() > 0) begin
         int natural_halves;
         natural_halves = htd_model_halves(job.model_id);
@@ -278,7 +278,7 @@ class htd_scoreboard;
               "abort at HALVES %0d, but the job ends after %0d without it", s.halves, natural_halves
               ));
         htd_model_run(job.model_id, job.iter, job.scale, int'(job.esen), int'(job.poly), halves,
-                      int'(build_compress), int'(build_early_stop));
+                      int'(build_compress), int'(build_early_stop), build_p_max, build_l_max);
       end
       if (verbose)
         info($sformatf("model run %s: word 0 %08h", job.desc_str(), htd_model_word(job.model_id, 0)

@@ -2,6 +2,14 @@
 // htd_tb_pkg.sv : testbench classes for the top-level tests
 // -----------------------------------------------------------------------------
 
+`ifndef HTD_P_MAX
+`define HTD_P_MAX 16
+`endif
+
+`ifndef HTD_L_MAX
+`define HTD_L_MAX 384
+`endif
+
 package htd_tb_pkg;
 
   // ---------------------------------------------------------------------------
@@ -40,7 +48,9 @@ package htd_tb_pkg;
     int poly,
     int abort_after_half,
     int compress_en,
-    int early_stop_en
+    int early_stop_en,
+    int p_max = `HTD_P_MAX,
+    int l_max = `HTD_L_MAX
   );
   import "DPI-C" function int htd_model_halves(int id);
   import "DPI-C" function int htd_model_cause(int id);
@@ -141,8 +151,10 @@ package htd_tb_pkg;
   // set by the top module from its parameters before any test runs
   bit build_compress = 1'b1;
   bit build_early_stop = 1'b1;
-  int build_p_max = 16;
-  int build_l_max = 384;
+
+  // array size from the same defines as the RTL package
+  int build_p_max = `HTD_P_MAX;
+  int build_l_max = `HTD_L_MAX;
 
   // ---------------------------------------------------------------------------
   // Results

@@ -2,6 +2,9 @@
 // htd_test_select.svh : test names, seed names and cycle budgets
 // -----------------------------------------------------------------------------
 
+`include "htd_tests_table.svh"
+`include "htd_tests_gate.svh"
+
 function automatic string test_seed(string name);
   case (name)
     "top_k40":     return "one_siso_forty";
@@ -22,6 +25,8 @@ function automatic string test_seed(string name);
     "top_smoke":   return "smoke_build";
     "top_ber":     return "ber_frames";
     "top_long":    return "long_sweep";
+    "top_table":   return "lte_interleaver_table";
+    "top_gate":    return "gate_level_pair";
     default:       return "";
   endcase
 endfunction
@@ -128,6 +133,8 @@ function automatic htd_test make_test(string name, htd_env env);
       ber = new(env);
       return ber;
     end
+    "top_table": return htd_test_table::create(env);
+    "top_gate": return htd_test_gate::create(env);
     default: return null;
   endcase
 endfunction

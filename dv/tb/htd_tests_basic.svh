@@ -412,26 +412,46 @@ endclass
 // -----------------------------------------------------------------------------
 
 class htd_test_smoke extends htd_test;
+  // A block keeps its full-array size where the build can decode it, and
+  // otherwise takes the SMALL_SIZES entry at the same index. Those suit the
+  // layout array of two SISOs with L_MAX 64 (one SISO, one window, short last
+  // windows and full segments).
+  localparam int FULL_SIZES[6] = '{40, 512, 1536, 264, 6144, 2048};
+  localparam int SMALL_SIZES[6] = '{40, 64, 96, 120, 128, 128};
+
   function new(htd_env environment);
     super.new(environment);
   endfunction
 
   task body();
     htd_job jobs  [$];
+    int     sizes [6];
+    bit     fits;
     longint cycle;
     env.expect_read(REG_ID, ID_VALUE, "ID");
     env.expect_read(REG_BUILD, build_value(build_compress, build_early_stop), "BUILD");
+
+    // block sizes of this build
+    fits = 1'b1;
+    foreach (sizes[i]) begin
+      sizes[i] = k_valid(FULL_SIZES[i]) ? FULL_SIZES[i] : SMALL_SIZES[i];
+      fits &= k_valid(sizes[i]);
+    end
+    check(fits, $sformatf(
+          "smoke sizes %p do not all fit PMAX %0d LMAX %0d", sizes, build_p_max, build_l_max));
+    if (!fits) return;
+
     set_traffic(100, 800);
-    jobs.push_back(env.fixed_job(40, 4, 11, 1'b1, POLY_CRC24A, CHAN_NOISELESS));
-    jobs.push_back(env.fixed_job(512, 3, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 100));
-    jobs.push_back(env.fixed_job(1536, 2, 12, 1'b1, POLY_CRC24B, CHAN_AWGN, 75));
-    jobs.push_back(env.fixed_job(264, 3, 16, 1'b0, POLY_CRC24B, CHAN_RANDOM));
-    jobs.push_back(env.fixed_job(6144, 1, 11, 1'b1, POLY_CRC24A, CHAN_AWGN, 100));
+    jobs.push_back(env.fixed_job(sizes[0], 4, 11, 1'b1, POLY_CRC24A, CHAN_NOISELESS));
+    jobs.push_back(env.fixed_job(sizes[1], 3, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 100));
+    jobs.push_back(env.fixed_job(sizes[2], 2, 12, 1'b1, POLY_CRC24B, CHAN_AWGN, 75));
+    jobs.push_back(env.fixed_job(sizes[3], 3, 16, 1'b0, POLY_CRC24B, CHAN_RANDOM));
+    jobs.push_back(env.fixed_job(sizes[4], 1, 11, 1'b1, POLY_CRC24A, CHAN_AWGN, 100));
     run_jobs(jobs);
 
     // one abort by tag while the block decodes
     jobs.delete();
-    jobs.push_back(env.fixed_job(2048, 8, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 0));
+    jobs.push_back(env.fixed_job(sizes[5], 8, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 0));
     env.submit_job(jobs[0]);
     env.wait_loaded(jobs[0]);
     env.sys.wait_cycles(300);
