@@ -4,21 +4,172 @@
 # -----------------------------------------------------------------------------
 # Usage: dv/mutants/run.sh [ID ...]   (default: every row of mutants.tsv)
 # Writes build/mutants/results.tsv with one of: killed, survived, no-build,
-# line-gone, timeout. Only killed counts as caught; a build error (a lint
-# warning included, as in make lint) or a wall-clock time-out never does.
+# line-gone, no-check, timeout, base-fail. Only killed counts as caught, and
+# only a failed check of the test kills.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 work=$root/build/mutants
 jobs=${MUTANT_JOBS:-4}
-limit=${MUTANT_TIMEOUT:-1800}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
+limit=${MUTANT_TIMEOUT:-900}
 
-mkdir -p "$work"
+# =============================================================================
+# Checks and builds
+# =============================================================================
+
+# run log that shows a failed check: a FAIL line or a count with failures
+# from the testbench (its cycle watchdog included), or an assertion
+check_failed() {
+  [ -f "$1" ] && grep -qE \
+    '^(\[[0-9]+\] )?FAIL |, FAIL$|^[0-9]+ passed, [1-9][0-9]* failed$|%Error: [^ ]+: Assertion failed in ' "$1"
+}
+
+# A testbench runs on to its end after a failure, and a stalled design can
+# keep it busy for many minutes. The test binary is therefore ended once its
+# run log shows a failed check, which needs line-buffered output (stdbuf).
+watch_runs() {
+  local folder=$1 log link
+  local -A ended=()
+  while sleep 1; do
+    for log in "$folder"/run.log "$folder"/*/run.log; do
+      [ -z "${ended[$log]:-}" ] && check_failed "$log" || continue
+      ended[$log]=1
+      find /proc/[0-9]*/exe -maxdepth 0 -lname "${log%/*}/*" 2> /dev/null | while read -r link; do
+        link=${link#/proc/}
+        kill "${link%/exe}" 2> /dev/null || true
+      done
+    done
+  done
+}
+
+# Stands in for verilator inside a copy. The model is generated into a
+# staging folder beside its own, and only files whose text changed replace
+# those of the unmutated build, so make recompiles only what the fault
+# touched. The staging folder sits at the same depth because Verilator writes
+# relative paths into its makefile.
+mutant_verilator() {
+  local arg previous="" mdir="" output="" makefile="" file build=0 make_jobs=1
+  local -a args=() make_flags=() words=()
+
+  for arg in "$@"; do
+    case $previous in
+      -Mdir)
+        mdir=$arg
+        arg=$mdir.stage
+        ;;
+      -o) output=$arg ;;
+      -j) [[ $arg =~ ^[0-9]+$ ]] && make_jobs=$arg ;;
+      -MAKEFLAGS)
+        read -ra words <<< "$arg"
+        make_flags+=("${words[@]}")
+        ;;
+    esac
+    previous=$arg
+    case $arg in
+      --binary)
+        args+=(--main --exe --timing)
+        build=1
+        ;;
+      --build) build=1 ;;
+      *) args+=("$arg") ;;
+    esac
+  done
+  if [ "$build" -eq 0 ] || [ -z "$mdir" ] || [[ $mdir == /* ]]; then
+    verilator "$@"
+    return
+  fi
+
+  # Stop at the first failed check. A later build of the same test is not
+  # made once an earlier one has failed.
+  for file in "$(dirname "$mdir")"/*/run.log; do
+    if [ "$file" != "$mdir/run.log" ] && check_failed "$file"; then
+      echo "mutants: not built, because ${file%/run.log} failed a check"
+      return 1
+    fi
+  done
+
+  # Objects of the unmutated build, with their times. The build log is
+  # already open in the folder, so only a makefile marks an earlier model.
+  mkdir -p "$mdir"
+  if [ -n "${MUTANT_SEED:-}" ] && [ -d "$MUTANT_SEED/$mdir" ] && ! compgen -G "$mdir/*.mk" > /dev/null; then
+    find "$MUTANT_SEED/$mdir" -maxdepth 1 -type f ! -name '*.log' -exec cp -p -t "$mdir" {} +
+  fi
+
+  rm -rf "$mdir.stage"
+  verilator "${args[@]}" || return
+  for file in "$mdir.stage"/*; do
+    case $file in
+      *_classes.mk) ;;
+      *.mk) makefile=${file##*/} ;;
+    esac
+    cmp -s "$file" "$mdir/${file##*/}" || mv -f "$file" "$mdir/"
+  done
+  rm -rf "$mdir.stage"
+  rm -f "$mdir"/*.a ${output:+"$mdir/$output"}
+  make -C "$mdir" -f "$makefile" -j "$make_jobs" "${make_flags[@]}"
+}
+
+# $(verdict test): the outcome of the make target just run in this copy
+verdict() {
+  local test=$1 file
+  if [ "$(cat "build/results/$test" 2> /dev/null)" = pass ]; then
+    echo survived
+    return
+  fi
+  for file in build/test/"$test"/run.log build/test/"$test"/*/run.log; do
+    if check_failed "$file"; then
+      echo killed
+      return
+    fi
+  done
+  if grep -qE '^%Error: Exiting due to|^make(\[[0-9]+\])?: \*\*\* .* Error [0-9]+$' \
+    "build/test/$test.log" build/test/"$test"/*/build.log build/test/"$test"/build.log 2> /dev/null; then
+    echo no-build
+  else
+    echo no-check
+  fi
+}
+
+# objects and the model text are dropped once a copy has its verdict
+prune() {
+  find "$1/build" -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' -o -name '*.cpp' -o -name '*.h' \) \
+    -delete 2> /dev/null || true
+}
+
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# =============================================================================
+# Unmutated runs
+# =============================================================================
+
+# Each test first runs on an unmutated copy. It must pass, or no mutant of it
+# can be judged, and its objects seed every mutant build of that test.
+run_base() {
+  local test=$1
+  local dir=$work/base/$test status=0
+  copy_tree "$dir"
+  (cd "$dir" && MUTANT_SEED=$root timeout "$limit" make --no-print-directory "$test" \
+    SIM_JOBS="$build_jobs" VERILATOR=mutant_verilator) > "$dir/test.log" 2>&1 || status=$?
+  if [ "$status" -eq 0 ] && [ "$(cat "$dir/build/results/$test" 2> /dev/null)" = pass ]; then
+    echo pass > "$work/base/$test.done"
+  else
+    echo fail > "$work/base/$test.done"
+  fi
+}
+
+# =============================================================================
+# Mutant runs
+# =============================================================================
 
 run_one() {
   local id=$1
-  local row file old new test dir verdict
+  local row file old new test dir result lint=0 status=0
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   file=$(cut -f3 <<< "$row")
   old=$(cut -f5 <<< "$row")
@@ -26,33 +177,48 @@ run_one() {
   test=$(cut -f7 <<< "$row")
   dir=$work/$id
 
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
-
+  copy_tree "$dir"
   if ! python3 "$root/dv/mutants/mutate.py" apply "$dir" "$file" "$old" "$new" > "$dir/apply.log" 2>&1; then
-    verdict=line-gone
-  elif ! (cd "$dir" && verilator --lint-only -Wall -f rtl/htd_top.f --top-module htd_top) > "$dir/build.log" 2>&1; then
-    verdict=no-build
-  else
-    local status=0
-    (cd "$dir" && timeout "$limit" make --no-print-directory "$test" SIM_JOBS=2) > "$dir/test.log" 2>&1 || status=$?
-    if [ "$status" -eq 124 ]; then
-      verdict=timeout
-    elif [ "$(cat "$dir/build/results/$test" 2>/dev/null)" = pass ]; then
-      verdict=survived
-    elif grep -q '^%Error: Exiting due to' "$dir/build/test/$test.log" 2>/dev/null; then
-      verdict=no-build
-    elif [ "$(cat "$dir/build/results/$test" 2>/dev/null)" = fail ]; then
-      verdict=killed
-    else
-      verdict=no-build
-    fi
+    printf '%s\t%s\t%s\n' "$id" "$test" line-gone
+    return
   fi
-  printf '%s\t%s\t%s\n' "$id" "$test" "$verdict"
+
+  # A lint warning counts as a build error, as in make lint. It runs beside
+  # the test and is awaited before any verdict.
+  (cd "$dir" && timeout "$limit" verilator --lint-only -Wall -f rtl/htd_top.f --top-module htd_top) \
+    > "$dir/build.log" 2>&1 &
+  local lint_pid=$!
+
+  while [ ! -f "$work/base/$test.done" ]; do
+    sleep 1
+  done
+  if [ "$(cat "$work/base/$test.done")" = pass ]; then
+    watch_runs "$dir/build/test/$test" &
+    local watch_pid=$!
+    (cd "$dir" && MUTANT_SEED=$work/base/$test timeout "$limit" stdbuf -oL make --no-print-directory \
+      "$test" SIM_JOBS="$build_jobs" VERILATOR=mutant_verilator) > "$dir/test.log" 2>&1 || status=$?
+    kill "$watch_pid"
+    if [ "$status" -eq 124 ]; then
+      result=timeout
+    else
+      result=$(cd "$dir" && verdict "$test")
+    fi
+  else
+    result=base-fail
+  fi
+
+  wait "$lint_pid" || lint=$?
+  if [ "$lint" -eq 124 ]; then
+    result=timeout
+  elif [ "$lint" -ne 0 ]; then
+    result=no-build
+  fi
+  prune "$dir"
+  printf '%s\t%s\t%s\n' "$id" "$test" "$result"
 }
-export -f run_one
-export root table work limit
+
+export -f check_failed watch_runs mutant_verilator verdict prune copy_tree run_base run_one
+export root table work limit build_jobs
 
 if [ $# -gt 0 ]; then
   ids=("$@")
@@ -60,7 +226,37 @@ else
   mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
 fi
 
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort > "$work/results.tsv"
+rm -rf "$work/base" "$work/results.tsv"
+mkdir -p "$work/base"
+
+# Tests with the most generated C++ go first, so the longest builds do not
+# trail at the end.
+mapfile -t tests < <(
+  for id in "${ids[@]}"; do
+    awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table"
+  done | sort -u | while read -r test; do
+    size=$({ find "$root/build/test/$test" -name '*.cpp' -printf '%s\n' 2> /dev/null || true; } \
+      | awk '{ sum += $1 } END { print sum + 0 }')
+    printf '%s\t%s\n' "$size" "$test"
+  done | sort -rn | cut -f2
+)
+mapfile -t ordered < <(
+  for test in "${tests[@]}"; do
+    for id in "${ids[@]}"; do
+      awk -F'\t' -v id="$id" -v test="$test" '$1 == id && $7 == test { print $1 }' "$table"
+    done
+  done
+)
+
+# The unmutated runs go ahead of the mutants in one queue. A mutant waits for
+# its own test's run only.
+{
+  printf 'base %s\n' "${tests[@]}"
+  printf 'mutant %s\n' "${ordered[@]}"
+} | xargs -P "$jobs" -L 1 bash -c 'if [ "$0" = base ]; then run_base "$1"; else run_one "$1"; fi' \
+  | sort > "$work/results.tsv.part"
+mv "$work/results.tsv.part" "$work/results.tsv"
+
 cat "$work/results.tsv"
 killed=$(grep -c $'\tkilled$' "$work/results.tsv" || true)
 total=$(wc -l < "$work/results.tsv")
