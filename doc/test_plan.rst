@@ -29,6 +29,7 @@ Test             Seed                         Content
 ``top_stress``   ``short_block_stress``       Short blocks with many faults, aborts, invalid posts and three resets
 ``top_smoke``    ``smoke_build``              Short run for the reduced builds
 ``top_ber``      ``ber_frames``               Error-rate sweep frames at K = 6144 on the compressed and uncompressed builds
+``top_table``    ``lte_interleaver_table``    The 188 LTE interleaver sizes at ITER 1 and 2, posts of every K from 40 to 6144
 ``top_long``     ``long_sweep``               Longer random sweep with a tag wrap, outside CI
 ===============  ===========================  ==================================================================================
 
@@ -275,36 +276,137 @@ Cover point                        Event
 4.1 Measurement
 ---------------
 
-``make coverage`` builds the default build of the top-level testbench with ``--coverage-line --coverage-user`` and the bind file, runs every test of section 1 on it except ``top_smoke``, which serves the reduced builds, and merges the results with ``verilator_coverage``. It runs outside CI, and ``make -j4 coverage`` runs the tests in parallel. The report is kept in ``build/cov/report.txt`` and the annotated sources in ``build/cov/annotate``. The reduced builds elaborate no line or branch point that the default build lacks, so they are not run.
+``make coverage`` builds the default build of the top-level testbench with ``--coverage-line --coverage-user`` and the bind file. It runs every test of section 1 on that build except ``top_smoke``, ``top_ber`` and ``top_table``. The reduced builds elaborate no line or branch point that the default build lacks, so they are not run. CI runs the target, and ``make -j2 coverage`` runs two tests at a time.
 
-``dv/tools/coverage_report.py`` reports the files of ``rtl/`` only. A line counts when it carries a Verilator line or branch point, and it is covered when any point on it was hit. A branch is one arm of a decision (if, else-if, else, ``?:`` and case arms). Points at the same source position are added over instances, so a line of ``htd_siso`` is covered when any of the sixteen SISOs ran it. The target is 90 % of lines and 90 % of branches, and every cover point of section 3 hit at least once. The report prints the figures per file, the lines and arms still missed, and each cover point with its hit count, then ``N passed, N failed`` with one check per total and per cover point. It fails when a check fails, when a run failed or left no data, or when an input is missing.
+The figures come from the standard tools. ``verilator_coverage`` merges the runs and writes the line and branch points in lcov's trace format (``--write-info``), and ``lcov --branch-coverage --summary`` totals the files of ``rtl/``. Verilator 5.052 writes one ``DA`` record for each source line that carries a point, with the highest count among its points, so a line is covered when any point on it was hit. A line that carries more than one point also gets one ``BRDA`` record for each of them. These records are the branch figure. Most of them are arms of if statements and ``?:`` operators, and the rest are statement blocks that share a line with another point. An arm that is alone on its line, such as a case item, counts among the lines only. Verilator keeps separate points in each instance of a module that it specialises by parameter. The branches of ``htd_siso``, which takes its index as a parameter, therefore count once in each of the sixteen SISOs, and those of ``htd_acs_r4`` once in the forward and once in the backward recursion.
+
+The cover points are counted from ``verilator_coverage --annotate-points`` over the ``user`` points. It lists every point with the name of its cover statement and marks it with ``+`` once it was hit. The names are compared with the cover-point rows of section 3, which are the rows that start with a ``c_`` name.
+
+``make coverage`` fails when a run failed or left no data, when lcov prints a line that is not expected or leaves out a figure, when lines or branches fall below 90 %, and when a cover point of section 3 was not hit or a cover statement is missing from section 3. It prints the figures on one line (for example ``coverage: lines 100.0 % (1567 of 1567), branches 98.0 % (4134 of 4217), cover points 98 of 98``), followed by one line for each cover point missed or missing from the plan. The lcov summary is kept in ``build/cov/summary.txt`` and the annotated sources in ``build/cov/annotate``. There a line starts with ``%`` when none of its points was hit and with ``~`` when only some were.
 
 4.2 Exclusions
 --------------
 
-``dv/coverage_exclusions.txt`` lists the code left out, one range per line with its file, its lines, its kind and a reason. Only code that cannot be reached (kind ``unreachable``) or that serves assertions alone (kind ``simulation-only``) is excluded. The report fails when an unreachable range was hit or when a range matches no coverage point, so the list cannot go stale silently. Assertion sections that hold no missed point stay in the figures.
+Code is left out with the Verilator pragmas ``/* verilator coverage_off */`` and ``/* verilator coverage_on */``, and each ``coverage_off`` carries its reason on the same line. Verilator creates no point between the two, so the code is absent from every figure. Only code that cannot be reached or that serves assertions alone is excluded. Because excluded code has no point, a coverage run cannot show that an unreachable arm was taken.
+
+The exclusions are listed in the table below.
+
+====================  ===============================================  ===========  ============================================================================
+File                  Code                                             Kind         Reason
+====================  ===============================================  ===========  ============================================================================
+``htd_bank_net.sv``   Function ``banks_distinct``                      Assertions   Only the bank-collision assertions call it, and its arm runs only when two SISOs share a bank, which those assertions report as an error
+``htd_llr_r4.sv``     Assertion section under ``ifndef SYNTHESIS``     Assertions   Its range checks take their failing arm only when a normalised metric leaves its range
+``htd_iter_ctrl.sv``  Default arm of the unique case over ``state_r``  Unreachable  Each of the four values of the two-bit state has its own arm
+``htd_out_crc.sv``    Default arm of the case over ``table_state_r``   Unreachable  Both values of the one-bit table state have their own arm
+====================  ===============================================  ===========  ============================================================================
 
 4.3 Tool limits
 ---------------
 
 Verilator 5.052 does not count an if arm whose body is a ``return`` in a function. Such an arm reports zero hits although it ran, which the enclosing block count minus the else count shows. The two saturation arms of ``sat_v`` in ``htd_siso`` are of this kind. They are not excluded and stay in the figures as missed. ``get_coverage()`` returns 0 and ``binsof`` is ignored, so the cover points use ``cover property`` only.
 
+lcov 2.3 applies its exclusion markers (``LCOV_EXCL_LINE``, ``LCOV_EXCL_START`` and the like) only to files that it takes for C, C++, Perl, Python or Java. It ignores them in SystemVerilog sources, so the exclusions use Verilator's pragmas instead.
+
 4.4 Results
 -----------
 
-The figures below were measured with ``make -j4 coverage`` on the default build, after the exclusions of section 4.2.
+The figures below were measured with ``make -j2 coverage`` on the default build, after the exclusions of section 4.2.
 
-========================  ============================  ========
-Measure                   Result                        Target
-========================  ============================  ========
-Lines of ``rtl/``         1564 of 1566 (99.9 %)         90 %
-Branches of ``rtl/``      571 of 574 (99.5 %)           90 %
-Cover points hit          97 of 98                      98
-Run time                  4.6 minutes, build included   None
-========================  ============================  ========
+========================  ==============================  ========
+Measure                   Result                          Target
+========================  ==============================  ========
+Lines of ``rtl/``         1567 of 1567 (100.0 %)          90 %
+Branches of ``rtl/``      4134 of 4217 (98.0 %)           90 %
+Cover points hit          98 of 98                        98
+Run time                  4.7 minutes, build included     None
+========================  ==============================  ========
 
-The items still missed are listed below with the stimulus that would reach them.
+The 83 branch records still missed are listed below. A point whose lines span two source lines gives a record on each.
 
-* ``c_w1c_irq_meets_set``: a W1C write of ``IRQ_STATUS`` in the cycle an event sets the same bit. ``top_regs`` clears ``ERROR.DISCARD`` against a stream of discarded beats, and the same sequence with writes of ``IRQ_STATUS.ERROR`` would reach it.
-* ``htd_iter_ctrl.sv`` line 438: the saturation of the 32-bit idle and decode counters, which needs 2^32 cycles without a block start.
-* ``htd_siso.sv`` lines 72 and 73: the saturation arms of ``sat_v``, which run but are not counted (section 4.3).
+* ``htd_acs_r4.sv`` lines 57 to 91, 28 records. These are the arms of ``if (FORWARD)`` in ``edge_state`` and ``edge_branch`` and the branches inside them. ``FORWARD`` is a parameter, so the forward instance never takes the else arm and the backward instance never takes the if arm. No stimulus reaches them.
+* ``htd_siso.sv`` lines 266, 267, 275 and 276, 22 records. These are the arms that load the trellis start metrics and the tail metrics. ``seg_first_r`` is set only in SISO 0, and ``seg_last_r`` only in the SISO that holds the last segment (SISO 0, 1, 3, 7 or 15). Any other SISO takes these arms only while ``fetch_start_r`` or ``fetch_tail_r`` still holds a random initial value before its first fetch, which happened in some SISOs of these runs and not in others.
+* ``htd_siso.sv`` lines 72 and 73, 32 records. These are the saturation arms of ``sat_v`` in each SISO, which run but are not counted (section 4.3).
+* ``htd_iter_ctrl.sv`` line 440, 1 record. This is the saturation of the 32-bit idle and decode counters, which needs 2^32 cycles without a block start.
+
+5 Formal Proofs
+===============
+
+SymbiYosys proves at reduced sizes the properties that simulation misses most easily: order, exclusive ownership, nothing lost or duplicated, and progress within a bound. The harnesses in ``dv/formal`` instantiate the RTL units or bind to them and never change them. Every property is an immediate assertion or a clocked ``assert property`` of one expression over registered state. The harnesses read ``HTD_P_MAX`` and ``HTD_L_MAX`` from the command line of their task, so the unit under proof is the shipped RTL at that size.
+
+``make formal`` runs every task of every ``htd_fv_*.sby`` file in its own directory under ``build/formal`` and passes only when every task reports PASS. A failed, undecided or crashed task fails the target, and so does a task that runs past ``FORMAL_TIMEOUT`` (5400 s). A prove task is unbounded: it closes either by property-directed reachability (``abc pdr``) or by k-induction (``smtbmc`` with Yices), whose depth is the length of the induction step. A cover task searches from reset up to its depth and passes when every cover statement of the harness was reached, which shows that the assumptions leave the proved behaviour possible.
+
+5.1 Proof tasks
+---------------
+
+The table lists every task with its sizes, its engine and its run time. The times were measured with ``make -j2 formal`` on an 8-core machine that other jobs were also loading, and the whole target took 13 minutes (21 CPU-minutes).
+
+========================  ========================  ======================  ======  ======================================================================
+Task                      Sizes                     Engine and depth        Time    Content
+========================  ========================  ======================  ======  ======================================================================
+``dec-p2``                P_MAX 2, L_MAX 64         abc pdr                 195 s   Every started job is decided within its bound, one job decodes at a time, drain records, aborts, writes before the hand-over
+``dec-p4``                P_MAX 4, L_MAX 64         abc pdr                 334 s   As ``dec-p2``
+``fifo-depth3``           DEPTH 3                   abc pdr                 2 s     Order and occupancy of ``htd_fifo``
+``fifo-depth4``           DEPTH 4                   abc pdr                 3 s     As ``fifo-depth3``
+``flow_take-p2``          P_MAX 2, L_MAX 64         k-induction, depth 3    2 s     Post to the take by ingest (section 5.2), ``HOLD_MAX`` = 343
+``flow_take-p4``          P_MAX 4, L_MAX 64         k-induction, depth 3    2 s     As ``flow_take-p2``, ``HOLD_MAX`` = 647
+``flow_take-cover4``      P_MAX 4, L_MAX 64         cover, depth 24         2 s     A post behind a full queue is taken
+``flow_load-p2``          P_MAX 2, L_MAX 64         k-induction, depth 8    39 s    Take to the loaded context (section 5.2)
+``flow_load-p4``          P_MAX 4, L_MAX 64         k-induction, depth 8    153 s   As ``flow_load-p2``
+``flow_load-cover2``      P_MAX 2, L_MAX 64         cover, depth 28         5 s     A taken job is loaded
+``flow_start-p2``         P_MAX 2, L_MAX 64         k-induction, depth 3    6 s     Loaded head with room to its start (section 5.2)
+``flow_start-p4``         P_MAX 4, L_MAX 64         k-induction, depth 3    9 s     As ``flow_start-p2``
+``flow_start-cover2``     P_MAX 2, L_MAX 64         cover, depth 64         99 s    A head starts after it waited with room
+``flow_out-p2``           P_MAX 2, L_MAX 64         k-induction, depth 3    5 s     Decision to the status word (section 5.2)
+``flow_out-p4``           P_MAX 4, L_MAX 64         k-induction, depth 3    5 s     As ``flow_out-p2``
+``flow_out-cover2``       P_MAX 2, L_MAX 64         cover, depth 28         11 s    A status word follows another block
+``net-p4``                P_MAX 4, L_MAX 64         abc pdr                 4 s     No two SISOs access one sub-bank in one cycle, for any schedule
+``net-p8``                P_MAX 8, L_MAX 64         abc pdr                 9 s     As ``net-p4``
+``net-p16``               P_MAX 16, L_MAX 64        abc pdr                 44 s    As ``net-p4``
+``net-cover4``            P_MAX 4, L_MAX 64         cover, depth 24         3 s     Interleaved reads and writes reach the memories
+``queue-p16``             P_MAX 16, L_MAX 384       abc pdr                 337 s   Order, occupancy and contents of the descriptor queue
+``regs-es1``              Full size, early stop     abc pdr                 2 s     Shadow descriptor, posts and aborts of the register file
+``regs-es0``              Full size, no early stop  abc pdr                 2 s     As ``regs-es1``
+========================  ========================  ======================  ======  ======================================================================
+
+5.2 Job completion
+------------------
+
+A job passes five stages from its accepted post to its status word, and each stage has its own progress proof. Each proof follows one job, which a free input picks, counts the cycles since the job entered the stage and asserts that the count never exceeds the stage's bound. The conditions under which a bound holds are assumptions of the harness and are listed with it. Every proof also holds helper invariants, which tie a ranking measure or the stage's queues to the state of the design, and the prover checks them like any other assertion.
+
+The table gives the stages in order, with their bounds at ``HTD_L_MAX`` = 64 for ``HTD_P_MAX`` = 2 and 4.
+
+===================================  =====================  ============  =====================================================================
+Stage                                Harness                Bound         Conditions
+===================================  =====================  ============  =====================================================================
+Post to the take by ingest           ``htd_fv_flow_take``   1376, 2592    Ingest opens the block of a taken job within ``HOLD_MAX`` cycles, the load bound of the same size
+Take to the loaded context           ``htd_fv_flow_load``   343, 647      TVALID is high at least once in every two cycles. Every block is framed as its descriptor says, with TUSER on its first beat only and TLAST on its last counted beat only. Decode reads the LLR buffer for at most two cycles in a row and at least six cycles apart. Cycles in which only room in the LLR ring or the loaded queue holds back the open are not counted
+Loaded head with room to its start   ``htd_fv_flow_start``  1168, 1168    The loaded queue holds its head until decode pops it. Room means hard-decision lines and a drain slot for the head
+Start to the stop decision           ``htd_fv_dec``         1168, 1168    None
+Decision to the last data word       ``htd_fv_flow_out``    108, 172      TREADY is high at least once in every two cycles
+Decision to the status word          ``htd_fv_flow_out``    109, 173      As above
+===================================  =====================  ============  =====================================================================
+
+The bounds chain from one stage to the next. The take proof assumes the hold that the load proof shows, because both take the load bound from ``htd_fv_flow_bounds``. The start proof counts from the cycle in which the drain has room for the head, and the output proof bounds the time until the packer sends the status word and frees the record's lines and drain slot. The proofs show more than the bounds:
+
+* A free ingest takes the queue head in the same cycle, and a posted job waits out at most three free cycles, one for each job ahead of it.
+* Once the loaded head has room it keeps it until it starts, and an idle decoder starts it at once.
+* Every data word of a block has left when its status word reaches the head of the output queue.
+
+The bounds come from the ranking measures of the proofs and are safe rather than tight. The load measure charges every body beat its worst gap of five cycles, although most beats follow one cycle apart, and the output measure charges two cycles for each slot of the packer and two for each word.
+
+5.3 Abstractions and limits
+---------------------------
+
+Two harnesses cut a signal to a free input, which the prover may drive with any value in any cycle, so each proof covers more behaviour than the design has.
+
+* ``htd_fv_flow_take`` cuts ``open_now`` of ``htd_ingest``, the open of the held job's block. Its fairness assumption bounds the hold, and the load proof bounds the open itself.
+* ``htd_fv_flow_start`` cuts the CRC result of ``htd_dec_core``, so an early stop may follow any natural half-iteration. The SISO results and the LLR rows are free inputs, as in the decode proof.
+
+Some assumptions name the design's own state: the framing rule reads the beat count of ingest, and the take fairness reads the slot that holds the taken job. The load proof covers well-framed streams only. The framing rules of the interface specification, section 3.3, are covered by ``top_framing``, ``top_random`` and ``top_stress``. The load, start and output proofs run the build with early stop (``EARLY_STOP_EN`` = 1), which holds the CRC seed unit and the CRC table. The load bound leaves out cycles without room in the LLR ring or the loaded queue. Decode frees that room as it starts and ends jobs, which the start and decode proofs bound.
+
+5.4 Concurrent assertions in simulation
+---------------------------------------
+
+Every proved property is also written as a concurrent assertion for Verilator, and ``test-formal-sva`` in ``make test`` runs both forms, the helper invariants in their immediate form only. ``tb_formal_sva`` drives every harness with random legal stimulus at the full sizes (``HTD_P_MAX`` = 16, ``HTD_L_MAX`` = 384) for 60,000 cycles, with a reset in mid-traffic, on the seed that ``FORMAL_SVA_SEED`` sets. The assumptions of the harnesses are checked as assertions there, so a stimulus that breaks a fairness condition fails the test. The stage harnesses run with ``HOLD_MAX`` = 400 and with TVALID and TREADY low for at most one cycle in a row, and the two ingest harnesses take blocks of K up to 512.
+
+A concurrent property passes when its cover fired at least once, so that it was evaluated non-vacuously, and it never failed. An immediate one passes when it was checked and never failed. The count line reads ``166 passed, 0 failed``. The concurrent form of the load bound is clocked by ``@(posedge i_clk iff !excused)``, so it leaves out the same uncounted cycles as the proof.

@@ -68,10 +68,14 @@ FORMAL_SVA_FILES := rtl/htd_pkg.sv rtl/htd_regfile.sv rtl/htd_fifo.sv rtl/htd_ra
                     rtl/htd_job_ctrl.sv rtl/htd_apb_regs.sv rtl/htd_qpp_agu.sv \
                     rtl/htd_bank_net.sv rtl/htd_apriori_mem.sv rtl/htd_hd_buf.sv \
                     rtl/htd_crc_acc.sv rtl/htd_llr_feed.sv rtl/htd_iter_ctrl.sv \
-                    rtl/htd_dec_core.sv \
+                    rtl/htd_dec_core.sv rtl/htd_crc_seed.sv rtl/htd_tail_metric.sv \
+                    rtl/htd_ingest_rows.sv rtl/htd_ingest.sv rtl/htd_out_crc.sv \
+                    rtl/htd_out_pack.sv \
                     $(addprefix $(FORMAL_SRC)/,htd_sva_tally.sv htd_fv_rules.sv htd_fv_fifo.sv \
                       htd_fv_regs.sv htd_fv_queue.sv htd_fv_net_chk.sv htd_fv_dec_chk.sv \
-                      htd_fv_dec.sv tb_formal_sva.sv)
+                      htd_fv_dec.sv htd_fv_flow_bounds.sv htd_fv_flow_take.sv \
+                      htd_fv_flow_load.sv htd_fv_flow_start.sv htd_fv_flow_out.sv \
+                      tb_formal_sva.sv)
 
 # seed of the random stimulus and of the initial register state
 FORMAL_SVA_SEED := 1357

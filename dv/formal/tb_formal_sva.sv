@@ -17,6 +17,16 @@ module tb_formal_sva;
   localparam int APB_IDLE_PCT = 30;
   localparam int ABORT_PER_MIL = 4;
   localparam int DRAIN_TAKE_PCT = 40;
+  localparam int SHORT_K_MAX = 512;
+  localparam int TAKE_HOLD_MAX = 400;
+  localparam int LOAD_BEAT_GAP = 2;
+  localparam int BEAT_IDLE_PCT = 25;
+  localparam int READ_PAIR_PCT = 30;
+  localparam int CTX_POP_PCT = 30;
+  localparam int ROWS_FREE_PCT = 20;
+  localparam int OUT_PUSH_PCT = 30;
+  localparam int OUT_READY_GAP = 2;
+  localparam int OUT_LOW_PCT = 40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -407,6 +417,366 @@ module tb_formal_sva;
       siso_out[t].ext   = siso_ext[t];
       siso_out[t].hd    = siso_hd[t];
     end
+  end
+
+  // ===========================================================================
+  // Job flow: descriptors, beats and the decode side of ingest
+  // ===========================================================================
+
+  // blocks short enough that ingest holds a taken job only briefly
+  function automatic htd_desc_t short_desc();
+    htd_desc_t d;
+    d = valid_desc();
+    while (int'(d.k) > SHORT_K_MAX) begin
+      d = valid_desc();
+    end
+    return d;
+  endfunction
+
+  function automatic int block_beats(input htd_job_t job);
+    return 3 * ((int'(job.desc.k) + LANES - 1) / LANES) + 1;
+  endfunction
+
+  // ===========================================================================
+  // Queue head to ingest
+  // ===========================================================================
+
+  // The source sends the blocks of the jobs ingest has taken, in order and
+  // framed as their descriptors say, and TVALID is never low twice in a
+  // row. Decode pops loaded contexts and frees their rows in that order,
+  // and reads the LLR buffer in pairs of cycles at least six cycles apart.
+  logic                     take_post_want;
+  logic                     take_post_req;
+  htd_desc_t                take_post_desc;
+  logic                     take_track;
+  htd_job_t                 take_jobs      [$];
+  int                       take_beat;
+  logic                     take_tvalid;
+  logic      [  BEAT_W-1:0] take_tdata;
+  logic                     take_tlast;
+  logic                     take_tuser;
+  int                       take_spacing;
+  int                       take_reads;
+  logic                     take_rd_busy;
+  logic                     take_pop_want;
+  logic                     take_pop;
+  logic      [LLR_ROW_AW:0] take_rows      [$];
+  logic                     take_free_want;
+  logic                     take_free;
+  logic      [LLR_ROW_AW:0] take_free_rows;
+
+  htd_fv_flow_take #(
+    .HOLD_MAX(TAKE_HOLD_MAX)
+  ) u_take_harness (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_post_req     (take_post_req),
+    .i_post_desc    (take_post_desc),
+    .i_llr_tvalid   (take_tvalid),
+    .i_llr_tdata    (take_tdata),
+    .i_llr_tlast    (take_tlast),
+    .i_llr_tuser    (take_tuser),
+    .i_rd_busy      (take_rd_busy),
+    .i_ready_pop    (take_pop),
+    .i_llr_free     (take_free),
+    .i_llr_free_rows(take_free_rows),
+    .i_track        (take_track)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_jobs.delete();
+      take_rows.delete();
+      take_beat    <= 0;
+      take_tvalid  <= 1'b0;
+      take_spacing <= 0;
+      take_reads   <= 0;
+    end else begin
+      if (take_tvalid && u_take_harness.llr_tready) begin
+        if (take_beat + 1 == block_beats(take_jobs[0])) begin
+          void'(take_jobs.pop_front());
+          take_beat <= 0;
+        end else begin
+          take_beat <= take_beat + 1;
+        end
+      end
+      if (u_take_harness.load_ready) begin
+        take_jobs.push_back(u_take_harness.load_job);
+      end
+      if (!take_tvalid || u_take_harness.llr_tready) begin
+        take_tvalid <= !take_tvalid || (percent() >= BEAT_IDLE_PCT);
+        take_tdata  <= BEAT_W'({$urandom, $urandom, $urandom});
+      end
+      if (take_free) begin
+        void'(take_rows.pop_front());
+      end
+      if (take_pop) begin
+        take_rows.push_back(u_take_harness.ready_ctx.llr_rows);
+      end
+      if (take_reads != 0) begin
+        take_reads <= take_reads - 1;
+      end else if ((take_spacing >= 6) && (percent() < READ_PAIR_PCT)) begin
+        take_reads <= int'($urandom_range(1, 2));
+      end
+      take_spacing <= take_rd_busy ? 0 : take_spacing + 1;
+    end
+    take_post_want <= (percent() < 10);
+    take_post_desc <= short_desc();
+    take_track     <= (percent() < 30);
+    take_pop_want  <= (percent() < CTX_POP_PCT);
+    take_free_want <= (percent() < ROWS_FREE_PCT);
+  end
+
+  always_comb begin
+    take_tuser     = (take_jobs.size() != 0) && (take_beat == 0);
+    take_tlast     = (take_jobs.size() != 0) && (take_beat + 1 == block_beats(take_jobs[0]));
+    take_rd_busy   = (take_reads != 0);
+    take_pop       = rst_n && take_pop_want && u_take_harness.ready_valid;
+    take_free      = rst_n && take_free_want && (take_rows.size() != 0);
+    take_free_rows = take_free ? take_rows[0] : '0;
+  end
+
+  assign take_post_req = rst_n && take_post_want;
+
+  // ===========================================================================
+  // Ingest to loaded
+  // ===========================================================================
+
+  // same source and decode side as above, with a queue head held until
+  // ingest takes it
+  logic                    load_offer;
+  htd_job_t                load_job;
+  logic     [   TAG_W-1:0] load_tag;
+  logic                    load_track;
+  htd_job_t                load_jobs      [$];
+  int                      load_beat;
+  logic                    load_tvalid;
+  logic     [  BEAT_W-1:0] load_tdata;
+  logic                    load_tlast;
+  logic                    load_tuser;
+  int                      load_spacing;
+  int                      load_reads;
+  logic                    load_rd_busy;
+  logic                    load_pop_want;
+  logic                    load_pop;
+  logic     [LLR_ROW_AW:0] load_rows      [$];
+  logic                    load_free_want;
+  logic                    load_free;
+  logic     [LLR_ROW_AW:0] load_free_rows;
+
+  htd_fv_flow_load #(
+    .EARLY_STOP_EN(1'b1),
+    .BEAT_GAP     (LOAD_BEAT_GAP)
+  ) u_load_harness (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_load_valid   (load_offer),
+    .i_load_job     (load_job),
+    .i_llr_tvalid   (load_tvalid),
+    .i_llr_tdata    (load_tdata),
+    .i_llr_tlast    (load_tlast),
+    .i_llr_tuser    (load_tuser),
+    .i_rd_busy      (load_rd_busy),
+    .i_ready_pop    (load_pop),
+    .i_llr_free     (load_free),
+    .i_llr_free_rows(load_free_rows),
+    .i_track        (load_track)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_jobs.delete();
+      load_rows.delete();
+      load_offer   <= 1'b0;
+      load_tag     <= '0;
+      load_beat    <= 0;
+      load_tvalid  <= 1'b0;
+      load_spacing <= 0;
+      load_reads   <= 0;
+    end else begin
+      if (load_tvalid && u_load_harness.llr_tready) begin
+        if (load_beat + 1 == block_beats(load_jobs[0])) begin
+          void'(load_jobs.pop_front());
+          load_beat <= 0;
+        end else begin
+          load_beat <= load_beat + 1;
+        end
+      end
+      if (u_load_harness.load_ready) begin
+        load_jobs.push_back(load_job);
+      end
+      if (u_load_harness.load_ready || !load_offer) begin
+        load_offer <= (percent() < 20);
+        load_job   <= job_of(short_desc(), load_tag);
+        load_tag   <= load_tag + TAG_W'(1);
+      end
+      if (!load_tvalid || u_load_harness.llr_tready) begin
+        load_tvalid <= !load_tvalid || (percent() >= BEAT_IDLE_PCT);
+        load_tdata  <= BEAT_W'({$urandom, $urandom, $urandom});
+      end
+      if (load_free) begin
+        void'(load_rows.pop_front());
+      end
+      if (load_pop) begin
+        load_rows.push_back(u_load_harness.ready_ctx.llr_rows);
+      end
+      if (load_reads != 0) begin
+        load_reads <= load_reads - 1;
+      end else if ((load_spacing >= 6) && (percent() < READ_PAIR_PCT)) begin
+        load_reads <= int'($urandom_range(1, 2));
+      end
+      load_spacing <= load_rd_busy ? 0 : load_spacing + 1;
+    end
+    load_track     <= (percent() < 30);
+    load_pop_want  <= (percent() < CTX_POP_PCT);
+    load_free_want <= (percent() < ROWS_FREE_PCT);
+  end
+
+  always_comb begin
+    load_tuser     = (load_jobs.size() != 0) && (load_beat == 0);
+    load_tlast     = (load_jobs.size() != 0) && (load_beat + 1 == block_beats(load_jobs[0]));
+    load_rd_busy   = (load_reads != 0);
+    load_pop       = rst_n && load_pop_want && u_load_harness.ready_valid;
+    load_free      = rst_n && load_free_want && (load_rows.size() != 0);
+    load_free_rows = load_free ? load_rows[0] : '0;
+  end
+
+  // ===========================================================================
+  // Loaded job to decode start
+  // ===========================================================================
+
+  logic                                      start_valid;
+  htd_ctx_t                                  start_ctx;
+  htd_ctx_t                                  start_q          [    $];
+  logic          [       TAG_W-1:0]          start_tag;
+  logic          [       ROW_W-1:0]          start_rd_data    [P_MAX];
+  htd_siso_out_t                             start_siso       [P_MAX];
+  logic          [             1:0][V_W-1:0] start_ext        [P_MAX];
+  logic          [             1:0]          start_hd         [P_MAX];
+  logic                                      start_take;
+  logic                                      start_hd_rd_en;
+  logic          [      BANK_W-1:0]          start_hd_rd_bank;
+  logic          [   HD_LINE_W-1:0]          start_hd_rd_line;
+  logic                                      start_abort;
+  logic          [SISO_FWD_LAT-1:0]          start_fwd;
+
+  htd_fv_flow_start #(
+    .EARLY_STOP_EN(1'b1)
+  ) u_start_harness (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_ready_valid(start_valid),
+    .i_ready_ctx  (start_ctx),
+    .i_llr_rd_data(start_rd_data),
+    .i_siso_out   (start_siso),
+    .i_drain_take (start_take),
+    .i_hd_rd_en   (start_hd_rd_en),
+    .i_hd_rd_bank (start_hd_rd_bank),
+    .i_hd_rd_line (start_hd_rd_line),
+    .i_abort_req  (start_abort)
+  );
+
+  // loaded queue as ingest presents it, head held until popped
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_q.delete();
+      start_tag <= '0;
+    end else begin
+      if (u_start_harness.ready_pop) begin
+        void'(start_q.pop_front());
+      end
+      if ((start_q.size() < LOADED_SLOTS) && (percent() < 10)) begin
+        start_q.push_back(random_ctx(start_tag));
+        start_tag <= start_tag + TAG_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    start_valid = (start_q.size() != 0);
+    start_ctx   = start_valid ? start_q[0] : '0;
+  end
+
+  // SISO results leave SISO_FWD_LAT cycles after their forward slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_fwd <= '0;
+    end else begin
+      start_fwd <= {start_fwd[SISO_FWD_LAT-2:0], u_start_harness.sched.fwd_valid};
+    end
+    for (int t = 0; t < P_MAX; t++) begin
+      start_rd_data[t] <= ROW_W'({$urandom, $urandom, $urandom});
+      start_ext[t]     <= {V_W'($urandom), V_W'($urandom)};
+      start_hd[t]      <= 2'($urandom);
+    end
+    start_take       <= (percent() < DRAIN_TAKE_PCT);
+    start_hd_rd_en   <= (percent() < 30);
+    start_hd_rd_bank <= BANK_W'($urandom_range(0, P_MAX - 1));
+    start_hd_rd_line <= HD_LINE_W'($urandom_range(0, HD_LINES - 1));
+    start_abort      <= (int'($urandom_range(0, 999)) < ABORT_PER_MIL);
+  end
+
+  always_comb begin
+    for (int t = 0; t < P_MAX; t++) begin
+      start_siso[t].valid = start_fwd[SISO_FWD_LAT-1];
+      start_siso[t].ext   = start_ext[t];
+      start_siso[t].hd    = start_hd[t];
+    end
+  end
+
+  // ===========================================================================
+  // Drain record to status word
+  // ===========================================================================
+
+  logic                    out_want;
+  logic                    out_push;
+  htd_drain_t              out_record;
+  logic       [ TAG_W-1:0] out_tag;
+  logic       [WORD_W-1:0] out_rd_data;
+  logic                    out_ready;
+  logic                    out_track;
+
+  htd_fv_flow_out #(
+    .EARLY_STOP_EN(1'b1),
+    .READY_GAP    (OUT_READY_GAP)
+  ) u_out_harness (
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_push      (out_push),
+    .i_record    (out_record),
+    .i_hd_rd_data(out_rd_data),
+    .i_hd_tready (out_ready),
+    .i_track     (out_track)
+  );
+
+  function automatic htd_drain_t random_record(input logic [TAG_W-1:0] tag);
+    htd_drain_t record;
+    record.job         = job_of(valid_desc(), tag);
+    record.hd_base     = HD_LINE_W'($urandom_range(0, HD_LINES - 1));
+    record.halves      = HALF_W'($urandom_range(1, 2 * ITER_MAX));
+    record.cause       = htd_cause_e'($urandom_range(0, 2));
+    record.framing_err = (percent() < 5);
+    return record;
+  endfunction
+
+  // decode pushes a record only into a free slot
+  assign out_push = rst_n && out_want && !u_out_harness.drain_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_tag    <= '0;
+      out_record <= random_record('0);
+      out_ready  <= 1'b1;
+    end else begin
+      if (out_push) begin
+        out_tag    <= out_tag + TAG_W'(1);
+        out_record <= random_record(out_tag + TAG_W'(1));
+      end
+      out_ready <= !out_ready || (percent() >= OUT_LOW_PCT);
+    end
+    out_want    <= (percent() < OUT_PUSH_PCT);
+    out_rd_data <= $urandom;
+    out_track   <= (percent() < 30);
   end
 
   // ===========================================================================
