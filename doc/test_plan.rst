@@ -7,7 +7,7 @@ Hull-TDEC Test Plan
 
 The top-level testbench drives ``htd_top`` through an APB4 driver, an LLR stream driver and an output monitor, all with random gaps and backpressure. A scoreboard checks every block against the bit-exact reference model, which it calls through DPI-C. It compares every hard-decision bit and every status field, checks that each accepted job returns exactly one status word and K bits, and tracks which ``ERROR`` flags may and must be set. Port assertions in the testbench check the APB4 and AXI4-Stream rules in every test, and the RTL assertions stay enabled.
 
-Each test runs on a named seed and starts from a random initial register state. ``make test`` runs every test but ``top_long`` on the default build, ``top_k40`` from eight more initial states, and ``top_smoke`` on each reduced build. The table lists the top-level tests.
+Each test runs on a named seed and starts from a random initial register state. ``make test`` runs every test but ``top_long`` on the default build, ``top_k40`` from eight more initial states, and ``top_smoke`` on each reduced build. ``test-top-p2`` builds the testbench and the model at the array size of the layout (``HTD_P_MAX`` = 2, ``HTD_L_MAX`` = 64) and runs ``top_gate`` and ``top_smoke`` there. The table lists the top-level tests.
 
 ===============  ===========================  ==================================================================================
 Test             Seed                         Content
@@ -27,7 +27,8 @@ Test             Seed                         Content
 ``top_perf``     ``throughput_6144``          Throughput at K = 6144, switch cycles of the design review sequences, output rate
 ``top_random``   ``random_mix``               Constrained-random mix with faults, aborts, invalid posts and a reset
 ``top_stress``   ``short_block_stress``       Short blocks with many faults, aborts, invalid posts and three resets
-``top_smoke``    ``smoke_build``              Short run for the reduced builds
+``top_smoke``    ``smoke_build``              Short run for the reduced builds, with sizes that fit the array of the build
+``top_gate``     ``gate_level_pair``          K = 128 on two SISOs and K = 40 on one at the layout size, also on the routed netlist
 ``top_ber``      ``ber_frames``               Error-rate sweep frames at K = 6144 on the compressed and uncompressed builds
 ``top_table``    ``lte_interleaver_table``    The 188 LTE interleaver sizes at ITER 1 and 2, posts of every K from 40 to 6144
 ``top_long``     ``long_sweep``               Longer random sweep with a tag wrap, outside CI
@@ -410,3 +411,12 @@ Some assumptions name the design's own state: the framing rule reads the beat co
 Every proved property is also written as a concurrent assertion for Verilator, and ``test-formal-sva`` in ``make test`` runs both forms, the helper invariants in their immediate form only. ``tb_formal_sva`` drives every harness with random legal stimulus at the full sizes (``HTD_P_MAX`` = 16, ``HTD_L_MAX`` = 384) for 60,000 cycles, with a reset in mid-traffic, on the seed that ``FORMAL_SVA_SEED`` sets. The assumptions of the harnesses are checked as assertions there, so a stimulus that breaks a fairness condition fails the test. The stage harnesses run with ``HOLD_MAX`` = 400 and with TVALID and TREADY low for at most one cycle in a row, and the two ingest harnesses take blocks of K up to 512.
 
 A concurrent property passes when its cover fired at least once, so that it was evaluated non-vacuously, and it never failed. An immediate one passes when it was checked and never failed. The count line reads ``166 passed, 0 failed``. The concurrent form of the load bound is clocked by ``@(posedge i_clk iff !excused)``, so it leaves out the same uncounted cycles as the proof.
+
+6 Gate-Level Checks
+===================
+
+``make pnr`` lays out ``htd_top`` at ``HTD_P_MAX`` = 2 and ``HTD_L_MAX`` = 64 and then checks the routed netlist (``6_final.v``) in two ways. Both also take any other netlist of that size through ``GL_NETLIST``.
+
+``gl-sim`` runs ``top_gate`` of the class testbench on the netlist, bit-exact against the reference model. Verilator cannot compile the cell library's Verilog models, so Yosys reads the standard-cell Liberty file with the cell functions, flattens the netlist into generic gates and drops the fill, decap, tap and antenna cells. The SRAM macros are simulated by models of their own in ``syn/gl``. Before the run, the flip-flops of the generic netlist are compared in Icarus with the cell models of the PDK over random clock, data and reset sequences, and the SRAM models with the PDK's behavioural macro models.
+
+``gl-xreset`` simulates the netlist in Icarus with the PDK's cell models and ``-gno-specify``, started from unknown values with no initial statement. Reset is held low for several cycles with the clock running, an APB read, an input beat and output ready held active. During reset, ``o_llr_tready``, ``o_hd_tvalid``, ``o_pready`` and ``o_irq`` must be 0. After reset, ``o_llr_tready``, ``o_hd_tvalid``, ``o_hd_tlast``, ``o_hd_tuser``, ``o_pready``, ``o_pslverr`` and ``o_irq`` must each be 0 or 1 in every cycle checked, and a read of ``ID`` must return its value. The check lists every output with its value and fails on any X or Z.
