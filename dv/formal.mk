@@ -8,7 +8,7 @@ FORMAL_SRC := dv/formal
 FORMAL_DIR := $(BUILD)/formal
 
 # =============================================================================
-# Proofs (outside CI)
+# Proofs
 # =============================================================================
 
 # Every task of every dv/formal/htd_fv_<harness>.sby is a job named

@@ -62,7 +62,7 @@ The table lists the measured figures against the requirements' targets, with the
 | 1 % FER point, uncompressed build | 0.842 dB (compressed is 0.000 dB away) | within 0.1 dB | `make ber` |
 | 1 % FER point, floating-point max-log-MAP | 0.655 dB (compressed is 0.187 dB away) | within 0.3 dB | `make ber` |
 | Line and branch coverage of `rtl/` (default build) | 99.9 % and 99.5 %, 98 of 98 cover points | 90 % | `make coverage` |
-| Formal proofs (all unbounded, abc pdr) | 11 of 11 pass | all | `make formal` |
+| Formal proofs at reduced sizes, unbounded (abc pdr or k-induction), with job completion stage by stage, and their cover tasks | 23 of 23 pass, 13 minutes with `-j2` | all | `make formal` |
 | Mutants killed (deliberate test bugs) | 31 of 31 | all | `make mutants` |
 | Synthesis, default build: cells and area | 602,659 cells (113,766 flip-flops), 14.48 mm2 with the macros | | `make synth` |
 | SRAM macros | 32 RM_IHPSG13_1P_256x48, 32 RM_IHPSG13_2P_256x8 | | `make synth` |
@@ -72,7 +72,7 @@ The table lists the measured figures against the requirements' targets, with the
 
 The error-rate sweep decodes the same frames with the compressed build, the uncompressed build (both with the bit-exact model) and the NumPy floating-point max-log-MAP model (`dv/model/float_ref.py`, one window per block). It runs from 0.45 to 1.05 dB in steps of 0.05 dB with 2000 frames per point, f1 = 263, f2 = 480 and SCALE 12. The 95 % intervals of the crossings (Wilson bounds at each point) are 0.823 to 0.874 dB for both fixed-point builds and 0.642 to 0.673 dB for floating point. The compressed and uncompressed builds made the same decision on every frame. The channel quantiser multiplies 2y/σ² by 4, a factor chosen from a 200-frame trial at 0.7 dB before the sweep, so that trial's frames do not form an independent check of it. A side run with one window over the whole block showed that the 32-step windows account for nearly all of the distance to floating point.
 
-The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs: one-line RTL faults drawn with `shuf` by `dv/mutants/draw.sh`, half in control files and half in datapath files, each with the unit test that runs against it. `dv/mutants/run.sh` applies each to a copy of the repository. Row M12 left the table because its fault (a declaration width) fails lint and so does not build, and two rows were drawn to replace it.
+The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs: one-line RTL faults drawn with `shuf` by `dv/mutants/draw.sh`, half in control files and half in datapath files, each with the unit test that runs against it. Row M12 left the table because its fault (a declaration width) fails lint and so does not build, and two rows were drawn to replace it. `dv/mutants/run.sh` applies each mutant to its own copy of the repository, lints the whole design there with Verilator `-Wall` and runs the named test. Only a failed check kills a mutant: a FAIL line, a count with failures (the cycle watchdogs included) or an assertion. A survivor, a lint warning, a build error, a crash without a failed check or a run past 15 minutes fails `make mutants`. Each test first runs once on an unmutated copy, which must pass. That copy starts from the objects left by `make test`, and every mutant build of the test starts from its objects, so make recompiles only the generated C++ files whose text the fault changed. A test binary is stopped at its first failed check, and the later builds of that test are then skipped. With four mutants at a time on an 8-core machine that other jobs were also loading (load average about 12.5), `make mutants` took 6.5 minutes and 26 CPU-minutes. The earlier script, which built every mutant from scratch and ran each test to its end, took 30 minutes on the same machine under the same load.
 
 ## Known issues
 
