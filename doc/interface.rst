@@ -176,6 +176,9 @@ The fields of the registers with more than one field are given below.
 ======================  ======  =============================================================
 Register and bits       Field   Meaning
 ======================  ======  =============================================================
+``ID`` 31:16            BLOCK   Block identifier, 0x4854
+``ID`` 15:8             MAJOR   Major version, 1
+``ID`` 7:0              MINOR   Minor version, 0
 ``BUILD`` 7:0           PMAX    ``P_MAX``
 ``BUILD`` 19:8          LMAX    ``L_MAX``
 ``BUILD`` 27:24         TBW     Target width of a compressed difference (8 in every build)

@@ -54,6 +54,14 @@
  * ===========================================================================
  */
 
+/* ID */
+#define HTD_ID_BLOCK_SHIFT        16u
+#define HTD_ID_BLOCK_MASK         0xFFFF0000u
+#define HTD_ID_MAJOR_SHIFT        8u
+#define HTD_ID_MAJOR_MASK         0x0000FF00u
+#define HTD_ID_MINOR_SHIFT        0u
+#define HTD_ID_MINOR_MASK         0x000000FFu
+
 /* BUILD */
 #define HTD_BUILD_PMAX_SHIFT      0u
 #define HTD_BUILD_PMAX_MASK       0x000000FFu

@@ -47,6 +47,9 @@ const HeaderEntry kEntries[] = {
     HTD_ENTRY(HTD_SCALE_MAX),
 
     // fields
+    HTD_ENTRY(HTD_ID_BLOCK_MASK),
+    HTD_ENTRY(HTD_ID_MAJOR_MASK),
+    HTD_ENTRY(HTD_ID_MINOR_MASK),
     HTD_ENTRY(HTD_BUILD_PMAX_MASK),
     HTD_ENTRY(HTD_BUILD_LMAX_MASK),
     HTD_ENTRY(HTD_BUILD_TBW_MASK),
@@ -99,6 +102,10 @@ extern "C" const char* hdr_name(int index) { return kEntries[index].name; }
 
 extern "C" int hdr_value(int index) { return static_cast<int>(kEntries[index].value); }
 
+extern "C" int hdr_id_major() { return static_cast<int>(HTD_FIELD_GET(HTD_ID_VALUE, HTD_ID_MAJOR)); }
+
+extern "C" int hdr_id_minor() { return static_cast<int>(HTD_FIELD_GET(HTD_ID_VALUE, HTD_ID_MINOR)); }
+
 // A shift must name the lowest bit of a contiguous mask.
 constexpr bool field_ok(uint32_t mask, uint32_t shift) {
   return ((mask >> shift) & 1u) != 0u && ((mask >> shift) & ((mask >> shift) + 1u)) == 0u;
@@ -107,6 +114,9 @@ constexpr bool field_ok(uint32_t mask, uint32_t shift) {
 extern "C" int hdr_field_mismatches() {
   int bad = 0;
 #define HTD_CHECK_FIELD(field) bad += field_ok(field##_MASK, field##_SHIFT) ? 0 : 1;
+  HTD_CHECK_FIELD(HTD_ID_BLOCK)
+  HTD_CHECK_FIELD(HTD_ID_MAJOR)
+  HTD_CHECK_FIELD(HTD_ID_MINOR)
   HTD_CHECK_FIELD(HTD_BUILD_PMAX)
   HTD_CHECK_FIELD(HTD_BUILD_LMAX)
   HTD_CHECK_FIELD(HTD_BUILD_TBW)

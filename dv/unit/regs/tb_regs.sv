@@ -16,6 +16,8 @@ module tb_regs #(
   import "DPI-C" function string hdr_name(input int index);
   import "DPI-C" function int hdr_value(input int index);
   import "DPI-C" function int hdr_field_mismatches();
+  import "DPI-C" function int hdr_id_major();
+  import "DPI-C" function int hdr_id_minor();
 
   // ===========================================================================
   // Seeds and sizes
@@ -691,6 +693,9 @@ module tb_regs #(
     expected["HTD_ITER_MAX"]                = ITER_MAX;
     expected["HTD_SCALE_MAX"]               = SCALE_MAX;
 
+    expected["HTD_ID_BLOCK_MASK"]           = 32'hFFFF_0000;
+    expected["HTD_ID_MAJOR_MASK"]           = 32'h0000_FF00;
+    expected["HTD_ID_MINOR_MASK"]           = 32'h0000_00FF;
     expected["HTD_BUILD_PMAX_MASK"]         = 32'h0000_00FF;
     expected["HTD_BUILD_LMAX_MASK"]         = 32'h000F_FF00;
     expected["HTD_BUILD_TBW_MASK"]          = 32'h0F00_0000;
@@ -757,6 +762,8 @@ module tb_regs #(
       end
     end
     check(hdr_field_mismatches() == 0, "header shift does not match its mask");
+    check(hdr_id_major() == 1 && hdr_id_minor() == 0, $sformatf(
+          "header ID gives version %0d.%0d, expected 1.0", hdr_id_major(), hdr_id_minor()));
   endtask
 
   // reset values, reset behaviour and an access in the first cycle after reset
