@@ -5,7 +5,7 @@ Hull-TDEC Design Review
 1 Scope
 =======
 
-The architecture was reviewed before any RTL was written, and a second review of the plan followed. Reviewers worked concrete cases through the plan and reported only faults they could show. Each row gives the failing case, its severity, the fix now in the design or the reason for none, and the test or run that covers it. Every test named as a cover runs in ``make test``, and ``make synth`` runs outside CI.
+The architecture was reviewed before any RTL was written, and a second review of the plan followed. Reviewers worked concrete cases through the plan and reported only faults they could show. Each row gives the failing case, its severity, the fix now in the design or the reason for none, and the test or run that covers it. Every test named as a cover runs in ``make test`` and every proof in ``make formal``, unless the row says otherwise. ``make synth``, ``make synth-harq`` and ``make pnr`` run outside CI.
 
 2 Findings of the first review
 ==============================
@@ -135,7 +135,7 @@ The HARQ soft-buffer manager was reviewed before its RTL was written, by a revie
      - At K = 6144 (R = 193) the last write-back group holds sub-block 2 rows 185 to 192 of column 31, and with the +1 offset row 192 maps to y = 0, so rows 192 and 0 meet on bank 0. At K = 40 columns 2m and 2m+1 share banks row for row, so e0 and e2 of the first rv-0 beat meet on bank 9.
      - High
      - Sub-block 2 is stored one index lower, so every walk, prefill and write-back runs down one matrix column, and an access never crosses a column end. Crossings cost a cycle each.
-     - ``test-harq-passes`` (K = 40 and R mod 16 from 1 to 7 through every pass), ``test-harq-walk``, the bank proof ``harq_ingest``, bank assertions in ``htd_harq_wbuf``, ``test-harq-perf``
+     - ``test-harq-passes`` (K = 40 and R mod 16 from 1 to 7 through every pass), ``test-harq-walk``, the bank proofs ``harq_ingest-runs64`` and ``harq_ingest-runs128``, bank assertions in ``htd_harq_wbuf``, ``test-harq-perf``
    * - H-3
      - With C = 11 code blocks and N_IR = 114,192, N_cb = 10,381 takes 649 groups, so sixteen transport-block buffers need 1,827,584 values, 512 over a capacity of 1,827,072, and the last region is refused.
      - Medium

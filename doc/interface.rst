@@ -137,7 +137,7 @@ CRC_PASS describes exactly the delivered bits, whichever half-iteration produced
 5.1 Access rules
 ----------------
 
-The APB4 port has 32-bit registers at word-aligned byte addresses. Every access completes with ``o_pready`` high in its access phase, so there are no wait states. A write to a read-only register or an unmapped address, or any access with ``i_paddr[1:0]`` not zero, changes nothing, sets ``ERROR.ADDRESS`` and ends with ``o_pslverr`` high. Reads of unmapped addresses return zero and end with ``o_pslverr`` low. ``i_pstrb`` selects the bytes written in read-write and W1C registers. Command registers (``POST``, ``ABORT``) act on any write with ``i_pstrb[0]`` set, taking all their fields from the whole write data, and ignore writes without it. ``i_pprot`` is ignored.
+The APB4 port has 32-bit registers at word-aligned byte addresses. Every access completes with ``o_pready`` high in its access phase, so there are no wait states. A write to a read-only register or an unmapped address, or any access with ``i_paddr[1:0]`` not zero, changes nothing, sets ``ERROR.ADDRESS`` and ends with ``o_pslverr`` high. Reads of unmapped addresses return zero and end with ``o_pslverr`` low. ``i_pstrb`` selects the bytes written in read-write and W1C registers. Command registers (``POST``, ``ABORT``) act on any write with ``i_pstrb[0]`` set, taking all their fields from the whole write data, and ignore writes without it. ``i_pprot`` is ignored. Bits outside the fields of a register read as zero and are not stored.
 
 Writes change only the shadow descriptor. A posted descriptor is copied whole into the queue, and the block decoded for it never sees a later register write.
 

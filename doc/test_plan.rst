@@ -7,7 +7,7 @@ Hull-TDEC Test Plan
 
 The top-level testbench drives ``htd_top`` through an APB4 driver, an LLR stream driver and an output monitor, all with random gaps and backpressure. A scoreboard checks every block against the bit-exact reference model, which it calls through DPI-C. It compares every hard-decision bit and every status field, checks that each accepted job returns exactly one status word and K bits, and tracks which ``ERROR`` flags may and must be set. Port assertions in the testbench check the APB4 and AXI4-Stream rules in every test, and the RTL assertions stay enabled.
 
-Each test runs on a named seed and starts from a random initial register state. ``make test`` runs every test but ``top_long`` on the default build, ``top_k40`` from eight more initial states, and ``top_smoke`` on each reduced build. ``test-top-p2`` builds the testbench and the model at the array size of the layout (``HTD_P_MAX`` = 2, ``HTD_L_MAX`` = 64) and runs ``top_gate`` and ``top_smoke`` there. The table lists the top-level tests.
+Each test runs on a named seed and starts from a random initial register state. ``make test`` runs every test but ``top_long``, ``top_smoke`` and ``top_gate`` on the default build, ``top_ber`` also on the uncompressed build, ``top_k40`` from eight more initial states, and ``top_smoke`` on each of the other three builds. ``test-top-p2`` builds the testbench and the model at the array size of the layout (``HTD_P_MAX`` = 2, ``HTD_L_MAX`` = 64) and runs ``top_gate`` and ``top_smoke`` there. The table lists the top-level tests.
 
 ===============  ===========================  ==================================================================================
 Test             Seed                         Content
@@ -31,8 +31,25 @@ Test             Seed                         Content
 ``top_gate``     ``gate_level_pair``          K = 128 on two SISOs and K = 40 on one at the layout size, also on the routed netlist
 ``top_ber``      ``ber_frames``               Error-rate sweep frames at K = 6144 on the compressed and uncompressed builds
 ``top_table``    ``lte_interleaver_table``    The 188 LTE interleaver sizes at ITER 1 and 2, posts of every K from 40 to 6144
-``top_long``     ``long_sweep``               Longer random sweep with a tag wrap, outside CI
+``top_long``     ``long_sweep``               Longer random sweep with a tag wrap, in ``make coverage`` only
 ===============  ===========================  ==================================================================================
+
+The decoder's hardest units also have testbenches of their own, which ``make test`` runs beside the top-level tests. The table lists them.
+
+======================  =================================================================================
+Target                  Content
+======================  =================================================================================
+``test-siso``           SISO against its C++ reference, one build for each ``COMPRESS_EN`` value
+``test-dec``            Decode core, the full array with the CRC unit and four SISOs without it
+``test-ingest``         Ingest and LLR buffer, one build for each ``EARLY_STOP_EN`` value, load time
+``test-regs``           Register file and job controller, register header compiled as C99 and compared
+``test-pack``           Output packer, one build for each ``EARLY_STOP_EN`` value
+``test-sm-comp``        State-metric compressor and restorer
+``test-metric-bound``   Metric bound program over extreme inputs
+``test-model``          Model self-test and the DPI-C signatures
+``test-sm-bits``        State-metric memory bits of the compressed and uncompressed builds
+``test-formal-sva``     Proof properties as concurrent assertions in Verilator
+======================  =================================================================================
 
 2 Features and Tests
 ====================
@@ -277,7 +294,7 @@ Cover point                        Event
 4.1 Measurement
 ---------------
 
-``make coverage`` builds the default build of the top-level testbench with ``--coverage-line --coverage-user`` and the bind file. It runs every test of section 1 on that build except ``top_smoke``, ``top_ber`` and ``top_table``. The reduced builds elaborate no line or branch point that the default build lacks, so they are not run. CI runs the target, and ``make -j2 coverage`` runs two tests at a time.
+``make coverage`` builds the default build of the top-level testbench with ``--coverage-line --coverage-user`` and the bind file. It runs every test of section 1 on that build except ``top_smoke``, ``top_gate``, ``top_ber`` and ``top_table``. The reduced builds elaborate no line or branch point that the default build lacks, so they are not run. CI runs the target, and ``make -j2 coverage`` runs two tests at a time.
 
 The figures come from the standard tools. ``verilator_coverage`` merges the runs and writes the line and branch points in lcov's trace format (``--write-info``), and ``lcov --branch-coverage --summary`` totals the files of ``rtl/``. Verilator 5.052 writes one ``DA`` record for each source line that carries a point, with the highest count among its points, so a line is covered when any point on it was hit. A line that carries more than one point also gets one ``BRDA`` record for each of them. These records are the branch figure. Most of them are arms of if statements and ``?:`` operators, and the rest are statement blocks that share a line with another point. An arm that is alone on its line, such as a case item, counts among the lines only. Verilator keeps separate points in each instance of a module that it specialises by parameter. The branches of ``htd_acs_r4`` therefore count once in the forward and once in the backward recursion.
 
@@ -333,12 +350,12 @@ The 32 branch records still missed are listed below. A point whose lines span tw
 
 SymbiYosys proves at reduced sizes the properties that simulation misses most easily: order, exclusive ownership, nothing lost or duplicated, and progress within a bound. The harnesses in ``dv/formal`` instantiate the RTL units or bind to them and never change them. Every property is an immediate assertion or a clocked ``assert property`` of one expression over registered state. The harnesses read ``HTD_P_MAX`` and ``HTD_L_MAX`` from the command line of their task, so the unit under proof is the shipped RTL at that size.
 
-``make formal`` runs every task of every ``htd_fv_*.sby`` file in its own directory under ``build/formal`` and passes only when every task reports PASS. A failed, undecided or crashed task fails the target, and so does a task that runs past ``FORMAL_TIMEOUT`` (5400 s). A prove task is unbounded: it closes either by property-directed reachability (``abc pdr``) or by k-induction (``smtbmc`` with Yices), whose depth is the length of the induction step. A cover task searches from reset up to its depth and passes when every cover statement of the harness was reached, which shows that the assumptions leave the proved behaviour possible.
+``make formal`` runs every task of every ``htd_fv_*.sby`` file, except the HARQ tasks marked long in section 7.4, in its own directory under ``build/formal`` and passes only when every task reports PASS. A failed, undecided or crashed task fails the target, and so does a task that runs past ``FORMAL_TIMEOUT`` (5400 s). A prove task is unbounded: it closes either by property-directed reachability (``abc pdr``) or by k-induction (``smtbmc`` with Yices), whose depth is the length of the induction step. A cover task searches from reset up to its depth and passes when every cover statement of the harness was reached, which shows that the assumptions leave the proved behaviour possible.
 
 5.1 Proof tasks
 ---------------
 
-The table lists every task with its sizes, its engine and its run time. The times were measured with ``make -j2 formal`` on an 8-core machine that other jobs were also loading, and the whole target took 13 minutes (21 CPU-minutes).
+The table lists every task with its sizes, its engine and its run time. The times were measured with ``make -j2 formal`` on an 8-core machine that other jobs were also loading, and the decoder tasks took 13 minutes (21 CPU-minutes).
 
 ========================  ========================  ======================  ======  ======================================================================
 Task                      Sizes                     Engine and depth        Time    Content
@@ -491,6 +508,20 @@ Cover point                    Event
 ``hc_status_fifo_full``        The status FIFO is full and a finished job waits
 ``hc_store_both_requests``     Prefill and write-back ask for the store in one cycle
 =============================  ==============================================================
+
+Two cover statements inside ``htd_harq_wbuf_acc`` are not among these points. ``c_forward_write`` and ``c_forward_hist2`` mark the two forwarding sources of the accumulate pipeline, and ``test-harq-wbuf`` counts both with its own checks. ``make coverage-harq`` reads only the ``hc_`` points, and in its last run the top-level tests never reached ``c_forward_hist2``.
+
+The findings of the HARQ design review are covered as the table shows.
+
+=======  ==============================================================  ============================================
+Finding  Tests                                                           Cover points
+=======  ==============================================================  ============================================
+H-1      ``test-harq-chain``, ``test-harq-abort``                        ``hc_abort_before_output``
+H-2      ``test-harq-passes``, ``test-harq-walk``, ``test-harq-perf``    None
+H-3      ``test-harq-capacity``                                          None
+H-4      ``test-harq-refusal``, ``test-harq-wbuf``                       ``hc_post_refused``, ``hc_post_repetition``
+H-5      ``test-harq-store-bits``                                        None
+=======  ==============================================================  ============================================
 
 7.3 Code coverage
 -----------------
