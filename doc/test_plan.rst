@@ -9,30 +9,38 @@ The top-level testbench drives ``htd_top`` through an APB4 driver, an LLR stream
 
 Each test runs on a named seed and starts from a random initial register state. ``make test`` runs every test but ``top_long``, ``top_smoke`` and ``top_gate`` on the default build, ``top_ber`` also on the uncompressed build, ``top_k40`` from eight more initial states, and ``top_smoke`` on each of the other three builds. ``test-top-p2`` builds the testbench and the model at the array size of the layout (``HTD_P_MAX`` = 2, ``HTD_L_MAX`` = 64) and runs ``top_gate`` and ``top_smoke`` there. The table lists the top-level tests.
 
-===============  ===========================  ==================================================================================
-Test             Seed                         Content
-===============  ===========================  ==================================================================================
-``top_k40``      ``one_siso_forty``           K = 40 on one SISO with every channel kind, ITER 1 to 8, SCALE 1 to 16
-``top_siso``     ``segment_counts``           1, 2, 4, 8 and 16 SISOs, one-window segments and short last windows
-``top_b2b``      ``back_to_back_mix``         Back-to-back blocks of different K and ITER, then with early stop and backpressure
-``top_erasure``  ``all_zero_erasure``         All-zero LLR blocks
-``top_awgn``     ``awgn_several_iterations``  Noisy AWGN blocks that stop early only after several iterations
-``top_wrap``     ``random_llr_wrap``          Random and extreme LLRs, so that state metrics wrap inside windows
-``top_crc``      ``crc_polynomials``          CRC-24A, CRC-24B and a random polynomial, stops after half-iteration 1 and later
-``top_nonperm``  ``non_permutation``          Coefficients that pass the post rules but form no permutation
-``top_framing``  ``framing_faults``           Each framing fault in mid-traffic, with clean blocks after each
-``top_regs``     ``register_map``             Reset values, access types, post rules, queue full, W1C, interrupt, counters
-``top_abort``    ``abort_by_tag``             Aborts across half-iterations, at the end of decode and of unknown tags
-``top_reset``    ``reset_mid_traffic``        Reset with blocks in every stage, access and beat in the first cycle after it
-``top_perf``     ``throughput_6144``          Throughput at K = 6144, switch cycles of the design review sequences, output rate
-``top_random``   ``random_mix``               Constrained-random mix with faults, aborts, invalid posts and a reset
-``top_stress``   ``short_block_stress``       Short blocks with many faults, aborts, invalid posts and three resets
-``top_smoke``    ``smoke_build``              Short run for the reduced builds, with sizes that fit the array of the build
-``top_gate``     ``gate_level_pair``          K = 128 on two SISOs and K = 40 on one at the layout size, also on the routed netlist
-``top_ber``      ``ber_frames``               Error-rate sweep frames at K = 6144 on the compressed and uncompressed builds
-``top_table``    ``lte_interleaver_table``    The 188 LTE interleaver sizes at ITER 1 and 2, posts of every K from 40 to 6144
-``top_long``     ``long_sweep``               Longer random sweep with a tag wrap, in ``make coverage`` only
-===============  ===========================  ==================================================================================
+=================  ===========================  ==========================================================================================
+Test               Seed                         Content
+=================  ===========================  ==========================================================================================
+``top_k40``        ``one_siso_forty``           K = 40 on one SISO with every channel kind, ITER 1 to 8, SCALE 1 to 16
+``top_siso``       ``segment_counts``           1, 2, 4, 8 and 16 SISOs, one-window segments and short last windows
+``top_b2b``        ``back_to_back_mix``         Back-to-back blocks of different K and ITER, then with early stop and backpressure
+``top_erasure``    ``all_zero_erasure``         All-zero LLR blocks
+``top_awgn``       ``awgn_several_iterations``  Noisy AWGN blocks that stop early only after several iterations
+``top_wrap``       ``random_llr_wrap``          Random and extreme LLRs, so that state metrics wrap inside windows
+``top_crc``        ``crc_polynomials``          CRC-24A, CRC-24B and a random polynomial, stops after half-iteration 1 and later
+``top_nonperm``    ``non_permutation``          Coefficients that pass the post rules but form no permutation
+``top_framing``    ``framing_faults``           Each framing fault in mid-traffic, with clean blocks after each
+``top_regs``       ``register_map``             Reset values, access types, post rules, queue full, W1C, interrupt, counters
+``top_abort``      ``abort_by_tag``             Aborts across half-iterations, at the end of decode and of unknown tags
+``top_reset``      ``reset_mid_traffic``        Reset with blocks in every stage, access and beat in the first cycle after it
+``top_perf``       ``throughput_6144``          Throughput at K = 6144, switch cycles of the design review sequences, output rate
+``top_random``     ``random_mix``               Constrained-random mix with faults, aborts, invalid posts and a reset
+``top_stress``     ``short_block_stress``       Short blocks with many faults, aborts, invalid posts and three resets
+``top_queuerace``  ``queue_pop_race``           A post in the cycle a queue entry leaves, against a read of ``QUEUE`` in that cycle
+``top_abortnext``  ``abort_beside_next_job``    Aborts one cycle apart around decode start and job end, early stop against abort, tag wrap
+``top_samecycle``  ``same_cycle_updates``       Counters, ``LAST_STATUS`` and W1C flags read and cleared in the cycle of their event
+``top_resetregs``  ``reset_register_map``       Five resets under traffic with every register non-zero, a different access after each
+``top_shadow``     ``shadow_scribbles``         Shadow writes with random strobes during every stage, K, P and ITER changing per block
+``top_firstlast``  ``first_beat_with_last``     A first beat carrying TLAST, also held before its post, and a first beat as tail beat
+``top_idlecount``  ``idle_cycle_counters``      ``STARVED_IDLE`` and ``DECODE_CYCLES`` over gaps of up to 70,000 cycles
+``top_qppedge``    ``qpp_coefficient_edges``    QPP coefficients at the edges of their ranges, K = 40 to 6144 on 1 to 16 SISOs
+``top_smoke``      ``smoke_build``              Short run for the reduced builds, with sizes that fit the array of the build
+``top_gate``       ``gate_level_pair``          K = 128 on two SISOs and K = 40 on one at the layout size, also on the routed netlist
+``top_ber``        ``ber_frames``               Error-rate sweep frames at K = 6144 on the compressed and uncompressed builds
+``top_table``      ``lte_interleaver_table``    The 188 LTE interleaver sizes at ITER 1 and 2, posts of every K from 40 to 6144
+``top_long``       ``long_sweep``               Longer random sweep with a tag wrap, in ``make coverage`` only
+=================  ===========================  ==========================================================================================
 
 The decoder's hardest units also have testbenches of their own, which ``make test`` runs beside the top-level tests. The table lists them.
 
@@ -56,30 +64,30 @@ Target                  Content
 
 The table maps the features of the interface specification to the tests that check them. Every decoding test compares hard decisions, HALVES, CAUSE and the CRC fields with the model, so the arithmetic of section 7 is checked by all of them.
 
-=========  ====================================================  ==========================================================
-Section    Feature                                               Tests
-=========  ====================================================  ==========================================================
-1.1        Build parameters and ``BUILD``                        ``top_regs``, ``top_smoke`` on each reduced build
-2          Output stream holds a waiting word                    Port assertions in every test, ``top_b2b``, ``top_random``
-3.1        Beat format, lane order, clipping of -32, tail lanes  Every decoding test, ``top_wrap``, ``top_random``
-3.2        Input flow control and LLR buffer room                ``top_b2b``, ``top_perf``, ``top_random``
-3.3        Framing rules 1 to 4                                  ``top_framing``, ``top_random``, ``top_stress``
-4          Data words and status word                            Every test
-5.1        Access rules, byte strobes, commands, PSLVERR         ``top_regs``
-5.2        Register map and reset values                         ``top_regs``, ``top_reset``
-5.3        Post rules, queue full, tags                          ``top_regs``, ``top_random``, ``top_stress``, ``top_long``
-5.3        Coefficients that form no permutation                 ``top_nonperm``
-5.4        Abort by tag                                          ``top_abort``, ``top_random``, ``top_stress``, ``top_smoke``
-5.5        Same-cycle events                                     ``top_regs``, ``top_abort``, ``top_random``
-6          SISO count, segments and windows                      ``top_siso``, ``top_k40``, ``top_b2b``
-7.3, 7.4   Half-iterations, boundary metrics across iterations   ``top_awgn``, ``top_crc``, ``top_siso``
-7.6        State-metric compression                              Every test of the compressed builds, ``test-sm-comp``
-7.8        Metric bound                                          ``top_wrap``, ``test-metric-bound``
-7.9        Stop rules and their precedence                       ``top_crc``, ``top_awgn``, ``top_abort``
-8          CRC-24 with any polynomial                            ``top_crc``, ``top_erasure``
-9          Reset in mid-traffic, first cycle after reset         ``top_reset``, ``top_stress``, ``test-top-init``
-10         Throughput, switch cycles, output rate                ``top_perf``
-=========  ====================================================  ==========================================================
+========  ====================================================  ===============================================================================
+Section   Feature                                               Tests
+========  ====================================================  ===============================================================================
+1.1       Build parameters and ``BUILD``                        ``top_regs``, ``top_smoke`` on each reduced build
+2         Output stream holds a waiting word                    Port assertions in every test, ``top_b2b``, ``top_random``
+3.1       Beat format, lane order, clipping of -32, tail lanes  Every decoding test, ``top_wrap``, ``top_random``
+3.2       Input flow control and LLR buffer room                ``top_b2b``, ``top_perf``, ``top_random``
+3.3       Framing rules 1 to 4                                  ``top_framing``, ``top_firstlast``, ``top_random``, ``top_stress``
+4         Data words and status word                            Every test
+5.1       Access rules, byte strobes, commands, PSLVERR         ``top_regs``, ``top_shadow``
+5.2       Register map and reset values                         ``top_regs``, ``top_reset``
+5.3       Post rules, queue full, tags                          ``top_regs``, ``top_queuerace``, ``top_random``, ``top_stress``, ``top_long``
+5.3       Coefficients that form no permutation                 ``top_nonperm``
+5.4       Abort by tag                                          ``top_abort``, ``top_abortnext``, ``top_random``, ``top_stress``, ``top_smoke``
+5.5       Same-cycle events                                     ``top_regs``, ``top_abort``, ``top_samecycle``, ``top_random``
+6         SISO count, segments and windows                      ``top_siso``, ``top_k40``, ``top_b2b``
+7.3, 7.4  Half-iterations, boundary metrics across iterations   ``top_awgn``, ``top_crc``, ``top_siso``
+7.6       State-metric compression                              Every test of the compressed builds, ``test-sm-comp``
+7.8       Metric bound                                          ``top_wrap``, ``test-metric-bound``
+7.9       Stop rules and their precedence                       ``top_crc``, ``top_awgn``, ``top_abort``
+8         CRC-24 with any polynomial                            ``top_crc``, ``top_erasure``
+9         Reset in mid-traffic, first cycle after reset         ``top_reset``, ``top_resetregs``, ``top_stress``, ``test-top-init``
+10        Throughput, switch cycles, output rate                ``top_perf``
+========  ====================================================  ===============================================================================
 
 The findings of the design review are covered as the table shows.
 

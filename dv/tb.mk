@@ -56,7 +56,8 @@ define tb_run
 endef
 
 # every directed and random test on the default build
-TB_TESTS := k40 siso b2b erasure awgn wrap crc nonperm framing regs abort reset perf random stress ber table
+TB_TESTS := k40 siso b2b erasure awgn wrap crc nonperm framing regs abort reset perf random stress ber table \
+            queuerace abortnext samecycle resetregs shadow firstlast idlecount qppedge
 
 TB_TARGETS := $(TB_TESTS:%=test-top-%) test-top-init test-top-ber-cmp0-es1 \
               $(filter-out test-top-smoke-$(TB_DEFAULT),$(BUILDS:%=test-top-smoke-%))

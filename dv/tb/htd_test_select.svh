@@ -4,30 +4,39 @@
 
 `include "htd_tests_table.svh"
 `include "htd_tests_gate.svh"
+`include "htd_tests_spec.svh"
 
 function automatic string test_seed(string name);
   case (name)
-    "top_k40":     return "one_siso_forty";
-    "top_siso":    return "segment_counts";
-    "top_b2b":     return "back_to_back_mix";
-    "top_erasure": return "all_zero_erasure";
-    "top_awgn":    return "awgn_several_iterations";
-    "top_wrap":    return "random_llr_wrap";
-    "top_crc":     return "crc_polynomials";
-    "top_nonperm": return "non_permutation";
-    "top_framing": return "framing_faults";
-    "top_regs":    return "register_map";
-    "top_abort":   return "abort_by_tag";
-    "top_reset":   return "reset_mid_traffic";
-    "top_perf":    return "throughput_6144";
-    "top_random":  return "random_mix";
-    "top_stress":  return "short_block_stress";
-    "top_smoke":   return "smoke_build";
-    "top_ber":     return "ber_frames";
-    "top_long":    return "long_sweep";
-    "top_table":   return "lte_interleaver_table";
-    "top_gate":    return "gate_level_pair";
-    default:       return "";
+    "top_k40":       return "one_siso_forty";
+    "top_siso":      return "segment_counts";
+    "top_b2b":       return "back_to_back_mix";
+    "top_erasure":   return "all_zero_erasure";
+    "top_awgn":      return "awgn_several_iterations";
+    "top_wrap":      return "random_llr_wrap";
+    "top_crc":       return "crc_polynomials";
+    "top_nonperm":   return "non_permutation";
+    "top_framing":   return "framing_faults";
+    "top_regs":      return "register_map";
+    "top_abort":     return "abort_by_tag";
+    "top_reset":     return "reset_mid_traffic";
+    "top_perf":      return "throughput_6144";
+    "top_random":    return "random_mix";
+    "top_stress":    return "short_block_stress";
+    "top_smoke":     return "smoke_build";
+    "top_ber":       return "ber_frames";
+    "top_long":      return "long_sweep";
+    "top_table":     return "lte_interleaver_table";
+    "top_gate":      return "gate_level_pair";
+    "top_queuerace": return "queue_pop_race";
+    "top_abortnext": return "abort_beside_next_job";
+    "top_samecycle": return "same_cycle_updates";
+    "top_resetregs": return "reset_register_map";
+    "top_shadow":    return "shadow_scribbles";
+    "top_firstlast": return "first_beat_with_last";
+    "top_idlecount": return "idle_cycle_counters";
+    "top_qppedge":   return "qpp_coefficient_edges";
+    default:         return "";
   endcase
 endfunction
 
@@ -135,6 +144,14 @@ function automatic htd_test make_test(string name, htd_env env);
     end
     "top_table": return htd_test_table::create(env);
     "top_gate": return htd_test_gate::create(env);
+    "top_queuerace": return htd_test_queuerace::create(env);
+    "top_abortnext": return htd_test_abortnext::create(env);
+    "top_samecycle": return htd_test_samecycle::create(env);
+    "top_resetregs": return htd_test_resetregs::create(env);
+    "top_shadow": return htd_test_shadow::create(env);
+    "top_firstlast": return htd_test_firstlast::create(env);
+    "top_idlecount": return htd_test_idlecount::create(env);
+    "top_qppedge": return htd_test_qppedge::create(env);
     default: return null;
   endcase
 endfunction
