@@ -4,51 +4,72 @@
 
 function automatic string test_seed(string name);
   case (name)
-    "harq_smoke":     return "smoke_mixed_modes";
-    "harq_random":    return "random_processes";
-    "harq_roundtrip": return "noise_free_round_trip";
-    "harq_corners":   return "datapath_corners";
-    "harq_hazard":    return "store_hazard_pairs";
-    "harq_abort":     return "abort_every_stage";
-    "harq_framing":   return "framing_rules";
-    "harq_reset":     return "reset_mid_traffic";
-    "harq_refusal":   return "descriptor_bounds";
-    "harq_passes":    return "every_pass_row_counts";
-    "harq_capacity":  return "full_store_sixteen_blocks";
-    "harq_regs":      return "register_rules";
-    "harq_perf":      return "sustained_6144";
-    default:          return "";
+    "harq_smoke":      return "smoke_mixed_modes";
+    "harq_random":     return "random_processes";
+    "harq_roundtrip":  return "noise_free_round_trip";
+    "harq_corners":    return "datapath_corners";
+    "harq_hazard":     return "store_hazard_pairs";
+    "harq_abort":      return "abort_every_stage";
+    "harq_framing":    return "framing_rules";
+    "harq_reset":      return "reset_mid_traffic";
+    "harq_refusal":    return "descriptor_bounds";
+    "harq_passes":     return "every_pass_row_counts";
+    "harq_capacity":   return "full_store_sixteen_blocks";
+    "harq_regs":       return "register_rules";
+    "harq_perf":       return "sustained_6144";
+    "harq_retransmit": return "retransmit_with_aborts";
+    "harq_reuse":      return "reuse_after_full_scale";
+    "harq_edges":      return "bounds_in_every_mode";
+    "harq_held":       return "status_fifo_held";
+    "harq_decode":     return "address_decode";
+    "harq_restart":    return "reset_held_state";
+    "harq_boundaries": return "stage_boundary_cycles";
+    "harq_turmoil":    return "random_with_resets";
+    default:           return "";
   endcase
 endfunction
 
 // the cycle watchdog ends a run that goes past its budget
 function automatic longint test_budget(string name);
   case (name)
-    "harq_random":    return 2_000_000;
-    "harq_roundtrip": return 1_000_000;
-    "harq_corners":   return 1_000_000;
-    "harq_capacity":  return 1_500_000;
-    "harq_perf":      return 1_000_000;
-    "harq_passes":    return 1_000_000;
-    "harq_abort":     return 1_000_000;
-    default:          return 600_000;
+    "harq_random":     return 2_000_000;
+    "harq_roundtrip":  return 1_000_000;
+    "harq_corners":    return 1_000_000;
+    "harq_capacity":   return 1_500_000;
+    "harq_perf":       return 1_000_000;
+    "harq_passes":     return 1_000_000;
+    "harq_abort":      return 1_000_000;
+    "harq_retransmit": return 1_000_000;
+    "harq_reuse":      return 1_000_000;
+    "harq_edges":      return 1_500_000;
+    "harq_restart":    return 1_000_000;
+    "harq_turmoil":    return 2_000_000;
+    default:           return 600_000;
   endcase
 endfunction
 
 function automatic htd_harq_test make_test(string name, htd_harq_env env);
-  htd_harq_test_smoke     smoke;
-  htd_harq_test_random    random_mix;
-  htd_harq_test_roundtrip roundtrip;
-  htd_harq_test_corners   corners;
-  htd_harq_test_hazard    hazard;
-  htd_harq_test_abort     abort_stages;
-  htd_harq_test_framing   framing;
-  htd_harq_test_reset     reset;
-  htd_harq_test_refusal   refusal;
-  htd_harq_test_passes    passes;
-  htd_harq_test_capacity  capacity;
-  htd_harq_test_regs      regs;
-  htd_harq_test_perf      perf;
+  htd_harq_test_smoke      smoke;
+  htd_harq_test_random     random_mix;
+  htd_harq_test_roundtrip  roundtrip;
+  htd_harq_test_corners    corners;
+  htd_harq_test_hazard     hazard;
+  htd_harq_test_abort      abort_stages;
+  htd_harq_test_framing    framing;
+  htd_harq_test_reset      reset;
+  htd_harq_test_refusal    refusal;
+  htd_harq_test_passes     passes;
+  htd_harq_test_capacity   capacity;
+  htd_harq_test_regs       regs;
+  htd_harq_test_perf       perf;
+  htd_harq_test_retransmit retransmit;
+  htd_harq_test_reuse      reuse;
+  htd_harq_test_edges      edges;
+  htd_harq_test_held       held;
+  htd_harq_test_decode     decode;
+  htd_harq_test_restart    restart;
+  htd_harq_test_boundaries boundaries;
+  htd_harq_test_turmoil    turmoil;
   case (name)
     "harq_smoke": begin
       smoke = new(env);
@@ -101,6 +122,38 @@ function automatic htd_harq_test make_test(string name, htd_harq_env env);
     "harq_perf": begin
       perf = new(env);
       return perf;
+    end
+    "harq_retransmit": begin
+      retransmit = new(env);
+      return retransmit;
+    end
+    "harq_reuse": begin
+      reuse = new(env);
+      return reuse;
+    end
+    "harq_edges": begin
+      edges = new(env);
+      return edges;
+    end
+    "harq_held": begin
+      held = new(env);
+      return held;
+    end
+    "harq_decode": begin
+      decode = new(env);
+      return decode;
+    end
+    "harq_restart": begin
+      restart = new(env);
+      return restart;
+    end
+    "harq_boundaries": begin
+      boundaries = new(env);
+      return boundaries;
+    end
+    "harq_turmoil": begin
+      turmoil = new(env);
+      return turmoil;
     end
     default: return null;
   endcase
