@@ -151,5 +151,10 @@ The HARQ soft-buffer manager was reviewed before its RTL was written, by a revie
      - Medium
      - The 64 mantissa bits fill one 64-bit word and the 3-bit shift goes to a byte-wide memory at two groups per byte with the bit mask, 68 macro bits per group.
      - ``test-harq-store-bits`` (store macro bits of both builds), the macro list of ``make synth-harq``
+   * - H-6
+     - Found later by the job-controller proof, not by the review. A NEW job with STORE = 0 is held in output by backpressure while 255 DISCARD jobs are posted and end ahead of it. The next post takes the held job's tag again, so an abort of that tag reaches two jobs and two status words carry it.
+     - High
+     - A post is refused as full while the job holding ``NEXT_TAG`` has not ended (HARQ specification section 7.3).
+     - ``test-harq-refusal`` (the held tag refused three times, then accepted once its job ends), the assertion ``a_tag_fresh`` in ``htd_harq_job`` in every test
 
 The reviewer found sound: k0 on a column start in both regions, k0 below N_cb for every rv when N_cb exceeds K_Pi, the one-compare NULL test, the output format against the decoder's input, the stage times, the ordering rule for a retransmission right behind its first transmission, and the framing rules.

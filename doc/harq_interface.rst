@@ -77,7 +77,7 @@ Each beat carries eight soft values, lane n in ``i_soft_tdata[6n+5:6n]``. A soft
 3.2 Flow control
 ----------------
 
-``o_soft_tready`` is high only while the accumulate stage holds a job, and only in cycles in which the position walk of section 4.3 can take the beat's soft values. A beat whose soft values fall into more than one column of the circular buffer (section 4.1) is taken over several cycles, and ``o_soft_tready`` stays low until the last of them. Without such crossings the stream runs at one beat per cycle.
+``o_soft_tready`` is high only while the accumulate stage holds a job, and only in cycles in which the position walk of section 4.3 can take the beat's soft values. A beat whose soft values fall into more than one column of the circular buffer (section 4.1) is taken over several cycles, and ``o_soft_tready`` stays low until the last of them. Without such crossings the stream runs at one beat per cycle. A DISCARD job places no soft value, so it takes every beat in one cycle whatever columns the beat spans.
 
 3.3 Framing
 -----------
@@ -218,7 +218,7 @@ Offset   Name                Access  Reset       Description
 0x03C    ``IRQ_STATUS``      W1C     0           Interrupt causes
 0x040    ``STATUS``          RC      0           Oldest status word, popped by the read
 0x044    ``STATUS_LEVEL``    RO      0           Status words waiting, bits 3:0
-0x048    ``JOB_COUNT``       RO      0           Status words produced, wraps at 2^32
+0x048    ``JOB_COUNT``       RO      0           Status words entered into the status FIFO, wraps at 2^32
 0x04C    ``CYCLE_COUNT``     RO      0           Clock cycles since reset, wraps at 2^32
 =======  ==================  ======  ==========  ===================================================
 
@@ -244,7 +244,7 @@ Register and bits       Field     Meaning
 ``ABORT`` 8             GO        Request the abort
 ``POST`` 0              GO        Post the shadow descriptor
 ``ERROR`` 0             INVALID   Post refused, invalid descriptor
-``ERROR`` 1             FULL      Post refused, queue full
+``ERROR`` 1             FULL      Post refused, queue full or the next tag still in flight
 ``ERROR`` 2             MISSED    Abort named a tag that was not in flight
 ``ERROR`` 3             FRAMING   A job had a framing fault
 ``ERROR`` 4             DISCARD   An input beat was discarded
@@ -272,7 +272,7 @@ A write to ``POST`` with GO set validates the shadow descriptor and, if it is va
 
 These bounds leave at least 44 non-NULL positions below N_cb. The standard's K0_COL = 2 ceil(N_cb / (8R)) rv + 2 is always even, so every k0 of the standard is accepted, and it is below N_cb for every rv when N_cb is above K_Pi.
 
-The queue level counts the entries not yet taken by the prefill stage, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle.
+The queue level counts the entries not yet taken by the prefill stage, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle. A post is also refused as full while the job that holds the tag ``NEXT_TAG`` has not ended. This can happen only after the tags wrap, when a job held in output or write-back has been passed by 255 later jobs that ended before it (section 7.5). The post is accepted with that tag once the job has ended.
 
 7.4 Aborting a job
 ------------------

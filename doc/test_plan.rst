@@ -453,35 +453,43 @@ A concurrent property passes when its cover fired at least once, so that it was 
 
 The HARQ testbench in ``dv/harq_tb`` drives ``htd_harq_top`` through an APB4 driver, an input-stream driver with random gaps and framing faults on demand, and an output monitor with random backpressure. An input monitor passes every transferred beat to the bit-exact HARQ model (``dv/model/htd_harq_model.*``, through DPI-C), and a status reader pops ``STATUS``. The scoreboard compares every output lane and every status field with the model, calls the model in acceptance order with the ABORT case the status reports, and checks that case against the cycle of the abort and the cycle the block was first presented. Store contents are checked through later COMBINE jobs of the same regions. Stimulus comes from random soft values and from a forward rate matcher written apart from the model (``dv/model/htd_harq_rm.*``, TS 36.212 section 5.1.4.1). Every test runs on a named seed from a random initial register state. The table lists the top-level tests, each a target of ``make test``.
 
-==========================  ==========================================================================================
-Target                      Content
-==========================  ==========================================================================================
-``test-harq-smoke``         Short mix of modes on the default build
-``test-harq-random``        Constrained-random jobs, modes, regions, OUT_SHIFT, aborts, faults and backpressure
-``test-harq-roundtrip``     Noise-free rate matching and dematching for every rv, with fillers, N_cb below K_w and repetition
-``test-harq-corners``       K = 40, F > 0, wrap inside a column, E below one column, saturation at both ends
-``test-harq-hazard``        A retransmission of a region right behind its first transmission
-``test-harq-abort``         An abort in every stage, the queue included, and of tags not in flight
-``test-harq-framing``       Framing rules 1 to 4 in mid-traffic, with clean jobs after each
-``test-harq-reset``         Reset with jobs in every stage, an access and a beat in the first cycle after it
-``test-harq-refusal``       Both sides of every descriptor bound, repetition at the smallest accepted N_cb
-``test-harq-passes``        K = 40 and K with R mod 16 from 1 to 7 through prefill, walk, output and write-back
-``test-harq-capacity``      Sixteen transport blocks of C = 11 code blocks allocated back to back at the default ``STORE_CAP``
-``test-harq-regs``          Register map, access rules, W1C, ``STATUS`` pop, interrupt
-``test-harq-perf``          Input rate, output rate, sustained cycles per code block, latency
-``test-harq-init``          The smoke test from eight random initial states
-``test-harq-smoke-cmp0``    Smoke test with the uncompressed store
-``test-harq-random-cmp0``   Random test with the uncompressed store
-``test-harq-smoke-wbuf3``   Smoke test with three working buffers
-``test-harq-smoke-mant8``   Smoke test with ``MANT_W`` = 8
-``test-harq-chain``         ``htd_harq_top`` feeding ``htd_top`` over retransmissions, both models bit for bit
-``test-harq-walk``          Unit test of the position walk against the walk of the specification
-``test-harq-wbuf``          Unit test of the working buffers and the output former
-``test-harq-comp``          Unit test of the group compressor and restorer
-``test-harq-model``         Self-test of the model against cases worked from the specification
-``test-harq-rm``            Self-test of the forward rate matcher
-``test-harq-store-bits``    Store macro bits of both store builds
-==========================  ==========================================================================================
+=========================  =========================================================================================================================
+Target                     Content
+=========================  =========================================================================================================================
+``test-harq-smoke``        Short mix of modes on the default build
+``test-harq-random``       Constrained-random jobs, modes, regions, OUT_SHIFT, aborts, faults and backpressure
+``test-harq-roundtrip``    Noise-free rate matching and dematching for every rv, with fillers, N_cb below K_w and repetition
+``test-harq-corners``      K = 40, F > 0, wrap inside a column, E below one column, saturation at both ends
+``test-harq-hazard``       A retransmission of a region right behind its first transmission
+``test-harq-abort``        An abort in every stage, the queue included, and of tags not in flight
+``test-harq-framing``      Framing rules 1 to 4 in mid-traffic, with clean jobs after each
+``test-harq-reset``        Reset with jobs in every stage, an access and a beat in the first cycle after it
+``test-harq-refusal``      Both sides of every descriptor bound, repetition at the smallest accepted N_cb, a post refused while its tag is in flight
+``test-harq-passes``       K = 40 and K with R mod 16 from 1 to 7 through prefill, walk, output and write-back
+``test-harq-capacity``     Sixteen transport blocks of C = 11 code blocks allocated back to back at the default ``STORE_CAP``
+``test-harq-regs``         Register map, access rules, W1C, ``STATUS`` pop, interrupt
+``test-harq-perf``         Input rate, output rate, sustained cycles per code block, latency
+``test-harq-retransmit``   One region over several rv with refusals between, aborts while a prefill waits and inside a block
+``test-harq-reuse``        Buffers and regions left at full scale, then reused with a small N_cb, another K, regions end to end
+``test-harq-edges``        Every refusal rule on both sides in each mode, BASE near the field limit, N_cb rounding at the store end
+``test-harq-held``         Status FIFO full: reads that must not pop, aborts of ended jobs waiting for room, DISCARD passing a held block
+``test-harq-decode``       Posts, aborts and writes at misaligned and aliased addresses, abort of a tag not yet posted, error causes
+``test-harq-restart``      Reset with a held first beat, in mid-input, in write-back and prefill, with the FIFO and queue full
+``test-harq-boundaries``   Aborts swept cycle by cycle across output start and status push, W1C against events, two jobs ending together
+``test-harq-turmoil``      180 random jobs with 16 resets, aborts, framing faults, overlapping regions and backpressure
+``test-harq-init``         The smoke test from eight random initial states
+``test-harq-smoke-cmp0``   Smoke test with the uncompressed store
+``test-harq-random-cmp0``  Random test with the uncompressed store
+``test-harq-smoke-wbuf3``  Smoke test with three working buffers
+``test-harq-smoke-mant8``  Smoke test with ``MANT_W`` = 8
+``test-harq-chain``        ``htd_harq_top`` feeding ``htd_top`` over retransmissions, both models bit for bit
+``test-harq-walk``         Unit test of the position walk against the walk of the specification
+``test-harq-wbuf``         Unit test of the working buffers and the output former
+``test-harq-comp``         Unit test of the group compressor and restorer
+``test-harq-model``        Self-test of the model against cases worked from the specification
+``test-harq-rm``           Self-test of the forward rate matcher
+``test-harq-store-bits``   Store macro bits of both store builds
+=========================  =========================================================================================================================
 
 7.2 Cover points
 ----------------

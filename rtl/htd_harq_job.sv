@@ -111,10 +111,14 @@ module htd_harq_job
   logic      [LEVEL_W-1:0] queue_level;
   logic      [  TAG_W-1:0] next_tag_r;
   logic      [  TAG_W-1:0] head_tag_r;
+  logic                    tag_busy;
 
+  // A job that ends out of order can leave an older job in flight when the
+  // tags wrap, so a post whose tag is still held by a stage is refused as
+  // full. The queue itself never holds that tag.
   assign o_post_invalid = i_post_req && invalid;
-  assign o_post_full    = i_post_req && !invalid && queue_full;
-  assign o_post_accept  = i_post_req && !invalid && !queue_full;
+  assign o_post_full    = i_post_req && !invalid && (queue_full || tag_busy);
+  assign o_post_accept  = i_post_req && !invalid && !queue_full && !tag_busy;
 
   always_comb begin
     job_in        = '0;
@@ -332,6 +336,12 @@ module htd_harq_job
       queue_abort_r <= queue_abort_nxt;
     end
   end
+
+  // next tag still held by a stage
+  assign tag_busy = (pre_valid_r && (pre_ctx_r.job.tag == next_tag_r))
+      || (acc_valid_r && (acc_ctx_r.job.tag == next_tag_r))
+      || (out_valid_r && (out_ctx_r.job.tag == next_tag_r))
+      || (wb_valid_r && (wb_ctx_r.job.tag == next_tag_r));
 
   // ===========================================================================
   // Stage moves

@@ -394,6 +394,7 @@ class htd_harq_test_refusal extends htd_harq_test;
           1'b1);
 
     queue_full();
+    tag_held();
 
     // the longest stream, 16384 beats
     bound("E at its field limit", plain(40, 0, E_FIELD_MAX, 96, 0, MODE_DISCARD, 0), 1'b1);
@@ -435,6 +436,56 @@ class htd_harq_test_refusal extends htd_harq_test;
           "invalid post to a full queue sets ERROR %08h, expected INVALID alone", data));
     env.check_error_reg("invalid post to a full queue");
     env.soft_driver.paused = 1'b0;
+    env.wait_idle();
+  endtask
+
+  // A job held in output by backpressure keeps its tag while 255 DISCARD jobs
+  // end ahead of it. The post that would reuse that tag is refused as full
+  // until the held job ends, and is then accepted with it.
+  task tag_held();
+    htd_harq_job        held;
+    htd_harq_job        job;
+    bit                 accepted;
+    bit          [31:0] data;
+    bit                 err;
+    info("next tag still in flight");
+    env.llr_monitor.force_ready = 0;
+    held                        = env.fixed_job(40, 0, 60, 96, 0, MODE_NEW, 1'b0, 0, 0);
+    env.submit_job(held);
+    for (int waited = 0; env.llr_monitor.present_cycle < 0 && waited < 200000; waited++) begin
+      @(env.sys.vif.cb);
+    end
+    check(env.llr_monitor.present_cycle >= 0, "held block never presented");
+    for (int i = 0; i < 255; i++) begin
+      job = env.fixed_job(40, 0, 30, 96, 0, MODE_DISCARD, 1'b0, 0, 0);
+      env.submit_job(job);
+    end
+    env.sys.wait_cycles(2000);
+    env.read_reg(REG_NEXT_TAG, data, err);
+    check(data == held.tag, $sformatf("NEXT_TAG %0d, expected the held tag %0d", data, held.tag));
+    env.read_reg(REG_QUEUE, data, err);
+    check(data == 0, $sformatf("queue level %0d after every DISCARD job", data));
+
+    for (int i = 0; i < 3; i++) begin
+      job = env.fixed_job(40, 0, 30, 96, 0, MODE_DISCARD, 1'b0, 0, 0);
+      env.prepare(job);
+      env.post(job, accepted);
+      check(!accepted, $sformatf("post reusing tag %0d of a job in output accepted", held.tag));
+      if (accepted) env.soft_driver.push(job);
+      env.check_error_reg("post reusing a tag in flight");
+      env.sys.wait_cycles(20);
+    end
+
+    env.llr_monitor.force_ready = -1;
+    env.wait_job(held);
+    job = env.fixed_job(40, 0, 30, 96, 0, MODE_DISCARD, 1'b0, 0, 0);
+    env.submit(job, accepted);
+    check(accepted && job.tag == held.tag, $sformatf(
+          "post after the held job ended: accepted %0d with tag %0d, expected tag %0d",
+          accepted,
+          job.tag,
+          held.tag
+          ));
     env.wait_idle();
   endtask
 endclass
