@@ -547,35 +547,35 @@ H-5      ``test-harq-store-bits``                                        None
 7.4 Formal proofs
 -----------------
 
-SymbiYosys proves the HARQ properties at reduced sizes (``HTD_HARQ_K_MAX`` = 64 or 128, ``HTD_HARQ_STORE_CAP`` = 1024, ``WBUF_N`` = 2). The harnesses in ``dv/formal`` bind only to the ports of the units they hold, and every port on the other side is a free input that follows the stage protocol of the microarchitecture document. A prove task closes by property-directed reachability (``abc pdr``) or by k-induction (``smtbmc`` with Yices) and is unbounded. A bmc task checks its group from reset up to the depth given in the table. A cover task reaches every cover statement of its harness. The tasks marked long run only in ``make formal-long``, because none of them closed within 40 minutes, and ``make formal`` runs the bounded task of the same group instead.
+SymbiYosys proves the HARQ properties at reduced sizes (``HTD_HARQ_K_MAX`` = 64 or 128, ``HTD_HARQ_STORE_CAP`` = 1024, ``WBUF_N`` = 2). The harnesses in ``dv/formal`` bind only to the ports of the units they hold, and every port on the other side is a free input that follows the stage protocol of the microarchitecture document. A prove task closes by property-directed reachability (``abc pdr``) or by k-induction (``smtbmc`` with Yices or Bitwuzla) and is unbounded. The k-induction tasks carry invariants of the harness over the state of the unit (the ``a_state_*``, ``a_window_*``, ``a_follow_*`` and ``a_inv_*`` assertions), which make their property inductive, and they run as concurrent assertions in ``test-harq-formal-sva`` like every other property. The hazard and status tasks run with the fairness assumptions of the job harness, under which a unit ends within 12 cycles of its start and the status FIFO stays full for at most 4 cycles. A bmc task checks its group from reset up to the depth given in the table, without those invariants. A cover task reaches every cover statement of its harness. The one task marked long, ``harq_job-bound``, fails and runs only in ``make formal-long``. Its bound of 73 cycles assumes that each job ahead costs one unit time, but a COMBINE job whose region overlaps the job before it waits for that job's write-back, and such a sequence takes up to 114 cycles.
 
-==========================  =====  =======================  =====  ======================================================================================
-Task                        K_MAX  Engine and depth         Long   Content
-==========================  =====  =======================  =====  ======================================================================================
-``harq_job-hazard``         64     abc pdr                  yes    No COMBINE prefill starts over the region of an earlier job whose write-back is pending
-``harq_job-hazard_bmc``     64     abc bmc3, depth 18              As ``harq_job-hazard``
-``harq_job-buffers``        64     abc pdr                         No two stage units hold one working buffer, buffers in range, starts only to idle units
-``harq_job-status``         64     abc pdr                  yes    Only valid descriptors accepted, no tag reused in flight, one status word per accepted job, status fields
-``harq_job-status_bmc``     64     abc bmc3, depth 20              As ``harq_job-status``
-``harq_job-bound``          64     abc pdr                  yes    The status word of a job follows its post within 73 cycles
-``harq_job-cover``          64     cover, depth 40                 A COMBINE prefill after an overlapping write-back, one beside a pending write-back, an aborted job's status
-``harq_ingest-runs64``      64     abc pdr                         Accumulate runs: banks apart, rows below R, one word for sub-blocks 1 and 2 in a bank, at most eight lanes
-``harq_ingest-runs128``     128    abc pdr                         As ``harq_ingest-runs64``
-``harq_ingest-placed64``    64     abc pdr                  yes    Every enabled lane is a non-NULL position below N_cb
-``harq_ingest-placed_bmc``  64     abc bmc3, depth 18              As ``harq_ingest-placed64``
-``harq_ingest-values64``    64     abc pdr                  yes    The enabled lanes of a job add up to its received count
-``harq_ingest-values_bmc``  64     abc bmc3, depth 18              As ``harq_ingest-values64``
-``harq_ingest-cover``       64     cover, depth 30                 Region-1 runs, a split beat, a whole job, a walk past N_cb
-``harq_out-stream``         64     abc pdr                         Beats only inside a job, one block per job, done after the tail, held beats, zeroed aborted blocks
-``harq_out-flags``          64     abc pdr                  yes    3 ceil(K/16) + 1 beats with TUSER on the first and TLAST on the last, first-beat report, zero padding
-``harq_out-flags_bmc``      64     abc bmc3, depth 32              As ``harq_out-flags``
-``harq_out-bound``          64     abc pdr                  yes    Done within 46 cycles of the start
-``harq_out-cover``          64     cover, depth 40                 Blocks of K = 40 and 64, a zeroed block, a stalled tail beat
-``harq_regs-shadow``        64     k-induction, depth 4            Shadow descriptor from APB writes only, post and abort decode, post answers
-``harq_regs-whole``         64     abc pdr                  yes    A posted descriptor reaches accumulate whole, with the fields derived from it
-``harq_regs-whole_bmc``     64     abc bmc3, depth 26              As ``harq_regs-whole``
-``harq_regs-cover``         64     cover, depth 40                 A post reaches accumulate after the shadow was rewritten, a full queue
-==========================  =====  =======================  =====  ======================================================================================
+==========================  =====  ===============================  ====  ===========================================================================================================
+Task                        K_MAX  Engine and depth                 Long  Content
+==========================  =====  ===============================  ====  ===========================================================================================================
+``harq_job-hazard``         64     k-induction, depth 3                   No COMBINE prefill starts over the region of an earlier job whose write-back is pending
+``harq_job-hazard_bmc``     64     abc bmc3, depth 18                     As ``harq_job-hazard``
+``harq_job-buffers``        64     abc pdr                                No two stage units hold one working buffer, buffers in range, starts only to idle units
+``harq_job-status``         64     k-induction, depth 3                   Only valid descriptors accepted, no tag reused in flight, one status word per accepted job, status fields
+``harq_job-status_bmc``     64     abc bmc3, depth 20                     As ``harq_job-status``
+``harq_job-bound``          64     abc pdr                          yes   The status word of a job follows its post within 73 cycles (fails, see above)
+``harq_job-cover``          64     cover, depth 40                        A COMBINE prefill after an overlapping write-back, one beside a pending write-back, an aborted job's status
+``harq_ingest-runs64``      64     abc pdr                                Accumulate runs: banks apart, rows below R, one word for sub-blocks 1 and 2 in a bank, at most eight lanes
+``harq_ingest-runs128``     128    abc pdr                                As ``harq_ingest-runs64``
+``harq_ingest-placed64``    64     k-induction (Bitwuzla), depth 4        Every enabled lane is a non-NULL position below N_cb
+``harq_ingest-placed_bmc``  64     abc bmc3, depth 18                     As ``harq_ingest-placed64``
+``harq_ingest-values64``    64     k-induction, depth 3                   The enabled lanes of a job add up to its received count
+``harq_ingest-values_bmc``  64     abc bmc3, depth 18                     As ``harq_ingest-values64``
+``harq_ingest-cover``       64     cover, depth 30                        Region-1 runs, a split beat, a whole job, a walk past N_cb
+``harq_out-stream``         64     abc pdr                                Beats only inside a job, one block per job, done after the tail, held beats, zeroed aborted blocks
+``harq_out-flags``          64     k-induction, depth 3                   3 ceil(K/16) + 1 beats with TUSER on the first and TLAST on the last, first-beat report, zero padding
+``harq_out-flags_bmc``      64     abc bmc3, depth 32                     As ``harq_out-flags``
+``harq_out-bound``          64     k-induction, depth 12                  Done within 46 cycles of the start
+``harq_out-cover``          64     cover, depth 40                        Blocks of K = 40 and 64, a zeroed block, a stalled tail beat
+``harq_regs-shadow``        64     k-induction, depth 4                   Shadow descriptor from APB writes only, post and abort decode, post answers
+``harq_regs-whole``         64     k-induction, depth 3                   A posted descriptor reaches accumulate whole, with the fields derived from it
+``harq_regs-whole_bmc``     64     abc bmc3, depth 26                     As ``harq_regs-whole``
+``harq_regs-cover``         64     cover, depth 40                        A post reaches accumulate after the shadow was rewritten, a full queue
+==========================  =====  ===============================  ====  ===========================================================================================================
 
 The bounds hold under assumptions of their harnesses. For ``harq_job-bound`` every stage unit gives its done pulse within four cycles of its start and the status FIFO is never full for more than two cycles in a row. For ``harq_out-bound`` TREADY is high at least once in every two cycles.
 

@@ -234,6 +234,204 @@ module htd_fv_harq_ingest
   end
 
   // ===========================================================================
+  // Ingest state against the placed count
+  // ===========================================================================
+
+  // Values of a beat enter the walk over one or more cycles and are counted
+  // as received only when its last value is placed. Every lane the checker
+  // counts is therefore either received or part of the beat being placed,
+  // which makes the count check inductive.
+  logic [COUNT_W-1:0] in_walk;
+  logic [COUNT_W-1:0] partial;
+  logic               job_ok;
+  logic               partial_ok;
+  logic               lanes_ok;
+  logic               count_ok;
+
+  always_comb begin
+    in_walk = '0;
+    if (u_ingest.u_walk.op_valid_r) begin
+      in_walk = in_walk + COUNT_W'(u_ingest.u_walk.op_take_r);
+    end
+    if (u_ingest.u_walk.s1_valid_r) begin
+      in_walk = in_walk + COUNT_W'($countones(u_ingest.u_walk.s1_in_r));
+    end
+    if (acc_valid) begin
+      in_walk = in_walk + COUNT_W'(lanes_now);
+    end
+  end
+
+  assign partial = COUNT_W'(u_ingest.u_walk.offset_r);
+
+  // the job flags of the unit follow the controller's start and done
+  assign job_ok = (busy_r == (u_ingest.open_r || u_ingest.drain_r))
+                  && !(u_ingest.open_r && u_ingest.drain_r)
+                  && (!busy_r || ((u_ingest.discard_job_r == discard_job)
+                                  && (u_ingest.e_r == ctx_r.job.desc.e)
+                                  && (32'(u_ingest.last_beat_r)
+                                      == (32'(ctx_r.job.desc.e) - 1) / IN_LANES)
+                                  && (32'(u_ingest.last_count_r)
+                                      == (32'(ctx_r.job.desc.e) - 1) % IN_LANES + 1)
+                                  && (ctx_r.job.desc.e != '0)))
+                  && (!u_ingest.open_r || ((u_ingest.beats_r <= u_ingest.last_beat_r)
+                                           && (u_ingest.counted_end_r
+                                               == (u_ingest.beats_r == u_ingest.last_beat_r))
+                                           && (u_ingest.started_r == (u_ingest.beats_r != '0))
+                                           && (32'(u_ingest.received_r)
+                                               == IN_LANES * 32'(u_ingest.beats_r))))
+                  && (!u_ingest.drain_r || (u_ingest.received_r <= u_ingest.e_r))
+                  && (!u_ingest.carry_valid_r || !(u_ingest.open_r && u_ingest.started_r));
+
+  // A beat in the middle of its placement is still offered, unchanged.
+  assign partial_ok = (u_ingest.u_walk.offset_r == '0)
+                      || (u_ingest.open_r && !u_ingest.discard_job_r
+                          && (32'(u_ingest.u_walk.offset_r) < 32'(u_ingest.beat_count))
+                          && (u_ingest.carry_valid_r
+                              || (wait_r && (u_ingest.started_r ? !wait_user_r : wait_user_r))));
+
+  assign lanes_ok = !u_ingest.u_walk.op_valid_r
+                    || ((u_ingest.u_walk.op_take_r != '0)
+                        && (32'(u_ingest.u_walk.op_offset_r) + 32'(u_ingest.u_walk.op_take_r)
+                            <= IN_LANES));
+
+  // A DISCARD job places nothing, and an idle walk holds nothing.
+  always_comb begin
+    if (!busy_r) begin
+      count_ok = !u_ingest.u_walk.op_valid_r && !u_ingest.u_walk.s1_valid_r && !acc_valid
+                 && (partial == '0);
+    end else if (discard_job) begin
+      count_ok = (placed_r == '0) && (in_walk == '0) && (partial == '0);
+    end else begin
+      count_ok = (placed_r + in_walk == COUNT_W'(acc_result.received) + partial);
+    end
+  end
+
+  // ===========================================================================
+  // Walk state against the placed positions
+  // ===========================================================================
+
+  // Every column the planner has issued, and the one the head is placing,
+  // holds only placed positions, numbered as the head numbers its values.
+  // With the planner's place in the circular buffer this makes the position
+  // check inductive.
+  localparam int COLUMN_VALUES = 2 * R_MAX;
+  localparam int COL_QUEUE_N = 4;
+  localparam int COL_PTR_W = $clog2(COL_QUEUE_N);
+
+  // non-NULL position below N_cb inside the job's matrices
+  function automatic logic lane_placed(input harq_job_t job, input int sb,
+                                       input logic [ROW_W-1:0] row, input logic [COL_W-1:0] column);
+    pos_t                 rows;
+    pos_t                 k_pi;
+    pos_t                 dummies;
+    pos_t                 y;
+    pos_t                 p;
+    logic [COL_W+R_W-1:0] column_start;
+    logic                 placed;
+    rows         = pos_t'(job.r);
+    k_pi         = rows << COL_W;
+    dummies      = pos_t'(job.nd);
+    y            = (pos_t'(row) << COL_W) | pos_t'(column);
+    column_start = (COL_W + R_W)'(column_perm(column)) * (COL_W + R_W)'(job.r);
+    p            = pos_t'(column_start) + pos_t'(row);
+    if (sb != 0) begin
+      p = k_pi + (p << 1) + pos_t'(sb - 1);
+    end
+    placed = (pos_t'(row) < rows) && (p < pos_t'(job.desc.ncb));
+    if (sb == 2) begin
+      placed &= (y + 1 == k_pi) ? (dummies == '0) : (y + 1 >= dummies);
+    end else begin
+      placed &= (y >= dummies + pos_t'(job.desc.f));
+    end
+    return placed;
+  endfunction
+
+  // every value of a planned column, numbered as the walk head numbers it
+  function automatic logic column_placed(input harq_job_t job, input harq_col_t col);
+    logic placed;
+    placed = (32'(col.count) <= COLUMN_VALUES);
+    for (int value = 0; value < COLUMN_VALUES; value++) begin
+      int position;
+      int row_step;
+      int sb;
+      position = value - (col.region ? int'(col.only_rows) : 0);
+      if (!col.region) begin
+        sb       = 0;
+        row_step = position;
+      end else if (position < 0) begin
+        sb       = 2;
+        row_step = position;
+      end else begin
+        sb       = position[0] ? 2 : 1;
+        row_step = position >>> 1;
+      end
+      if (value < int'(col.count)) begin
+        placed &= lane_placed(job, sb, ROW_W'(row_step + int'(col.null_rows)), col.column);
+      end
+    end
+    return placed;
+  endfunction
+
+  logic context_valid;
+  logic context_derived;
+  logic head_placed;
+  logic context_ok;
+  logic planner_ok;
+  logic columns_ok;
+  logic head_ok;
+
+  assign context_valid   = htd_fv_harq_rules::desc_valid(ctx_r.job.desc);
+  assign context_derived = htd_fv_harq_rules::job_derived(ctx_r.job);
+  assign context_ok      = !(acc_start_r || busy_r) || (context_valid && context_derived);
+
+  // the planner's column starts at position R j, or K_Pi + 2 R j in region 1
+  always_comb begin
+    int rows;
+    int threshold;
+    int base;
+    rows = int'(ctx_r.job.r);
+    threshold = int'(ctx_r.job.nd) + int'(ctx_r.job.desc.f);
+    base      = u_ingest.u_walk.u_cols.region_r
+                ? COLUMNS * rows + 2 * rows * int'(u_ingest.u_walk.u_cols.j_r)
+                : rows * int'(u_ingest.u_walk.u_cols.j_r);
+    planner_ok = !busy_r
+                 || (u_ingest.u_walk.u_cols.on_r
+                     && (u_ingest.u_walk.u_cols.r_r == ctx_r.job.r)
+                     && (32'(u_ingest.u_walk.u_cols.r2_r) == 2 * rows)
+                     && (u_ingest.u_walk.u_cols.ncb_r == ctx_r.job.desc.ncb)
+                     && (u_ingest.u_walk.u_cols.nd_r == ctx_r.job.nd)
+                     && (int'(u_ingest.u_walk.u_cols.thr_r) == threshold)
+                     && (int'(u_ingest.u_walk.u_cols.first_null_rows_r)
+                         == 1 + int'(threshold > COLUMNS) + int'(threshold > 2 * COLUMNS))
+                     && (int'(u_ingest.u_walk.u_cols.base_r) == base)
+                     && (u_ingest.u_walk.u_cols.base_r < ctx_r.job.desc.ncb));
+  end
+
+  // planned and queued columns
+  always_comb begin
+    columns_ok = (32'(u_ingest.u_walk.u_cols.level_r) <= COL_QUEUE_N)
+                 && (u_ingest.u_walk.u_cols.wr_ptr_r
+                     == u_ingest.u_walk.u_cols.rd_ptr_r + COL_PTR_W'(u_ingest.u_walk.u_cols.level_r));
+    if (busy_r && u_ingest.u_walk.u_cols.p1_valid_r) begin
+      columns_ok &= column_placed(ctx_r.job, u_ingest.u_walk.u_cols.planned);
+    end
+    for (int entry = 0; entry < COL_QUEUE_N; entry++) begin
+      harq_col_t queued;
+      queued = harq_col_t'(u_ingest.u_walk.u_cols.u_queue.mem_r[u_ingest.u_walk.u_cols.rd_ptr_r
+                                                                 + COL_PTR_W'(entry)]);
+      if (busy_r && (entry < int'(u_ingest.u_walk.u_cols.level_r))) begin
+        columns_ok &= column_placed(ctx_r.job, queued);
+      end
+    end
+  end
+
+  // the column being placed
+  assign head_placed = column_placed(ctx_r.job, u_ingest.u_walk.cur_r);
+  assign head_ok = !busy_r || !u_ingest.u_walk.cur_valid_r
+                   || (((32'(u_ingest.u_walk.cur_taken_r) + 32'(u_ingest.u_walk.cur_avail_r))
+                        == 32'(u_ingest.u_walk.cur_r.count)) && head_placed);
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -250,6 +448,14 @@ module htd_fv_harq_ingest
     htd_sva_tally::expect_property({scope, ".a_run_buffer"});
     htd_sva_tally::expect_property({scope, ".a_in_job"});
     htd_sva_tally::expect_property({scope, ".a_values_placed"});
+    htd_sva_tally::expect_property({scope, ".a_inv_job"});
+    htd_sva_tally::expect_property({scope, ".a_inv_partial"});
+    htd_sva_tally::expect_property({scope, ".a_inv_lanes"});
+    htd_sva_tally::expect_property({scope, ".a_inv_count"});
+    htd_sva_tally::expect_property({scope, ".a_inv_context"});
+    htd_sva_tally::expect_property({scope, ".a_inv_planner"});
+    htd_sva_tally::expect_property({scope, ".a_inv_columns"});
+    htd_sva_tally::expect_property({scope, ".a_inv_head"});
     htd_sva_tally::expect_property({scope, ".s_run"});
     htd_sva_tally::expect_property({scope, ".s_in_job"});
     htd_sva_tally::expect_property({scope, ".s_values_placed"});
@@ -285,6 +491,29 @@ module htd_fv_harq_ingest
   a_values_placed :
   assert property (@(posedge i_clk) init_r || !i_rst_n || !acc_done || result_ok)
     `HTD_FV_COUNT(".a_values_placed");
+
+  // invariants that make the count and position checks inductive
+  a_inv_job :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || job_ok) `HTD_FV_COUNT(".a_inv_job");
+  a_inv_partial :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || partial_ok)
+    `HTD_FV_COUNT(".a_inv_partial");
+  a_inv_lanes :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || lanes_ok) `HTD_FV_COUNT(".a_inv_lanes");
+  a_inv_count :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || count_ok) `HTD_FV_COUNT(".a_inv_count");
+
+  a_inv_context :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || context_ok)
+    `HTD_FV_COUNT(".a_inv_context");
+  a_inv_planner :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || planner_ok)
+    `HTD_FV_COUNT(".a_inv_planner");
+  a_inv_columns :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || columns_ok)
+    `HTD_FV_COUNT(".a_inv_columns");
+  a_inv_head :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || head_ok) `HTD_FV_COUNT(".a_inv_head");
 
   // The assumptions leave both regions, column ends and whole jobs possible.
   c_region_one :

@@ -3,21 +3,26 @@
 # -----------------------------------------------------------------------------
 
 # Each prove task keeps its own group of assertions, so its cone stays small.
-# The bound task adds the fairness assumptions of the harness. The bmc tasks
-# check the hazard group from reset to a depth of 18 cycles and the status
-# group to a depth of 20, in case the unbounded tasks do not close.
+# The hazard and status tasks run with the fairness assumptions of the
+# harness, at the unit and status FIFO limits of the simulation (12 and 4
+# cycles). They close by k-induction at depth 3 over the invariants of the
+# harness, and the window invariants that bound how long a job can be
+# overtaken exist only with fairness. abc pdr did not close either task in
+# reasonable time. The bmc tasks check both groups on the free harness from
+# reset, to depths of 18 and 20 cycles, without those invariants.
 
 [tasks]
-hazard      prove free hazard_group
-buffers     prove free
-status      prove free status_group
-bound       prove fair
-hazard_bmc  bmc free hazard_group
-status_bmc  bmc free status_group
+hazard      prove paced hazard_group induct
+buffers     prove free pdr
+status      prove paced status_group induct
+bound       prove fair pdr
+hazard_bmc  bmc free hazard_group bmc_group
+status_bmc  bmc free status_group bmc_group
 cover       cover fair
 
 [options]
 prove: mode prove
+induct: depth 3
 bmc: mode bmc
 hazard_bmc: depth 18
 status_bmc: depth 20
@@ -25,18 +30,22 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+induct: smtbmc yices
+pdr: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
 free: read_slang -D FORMAL -D SYNTHESIS -D HTD_HARQ_K_MAX=64 -D HTD_HARQ_STORE_CAP=1024 -G FAIR=0 -f files.f --top htd_fv_harq_job
 fair: read_slang -D FORMAL -D SYNTHESIS -D HTD_HARQ_K_MAX=64 -D HTD_HARQ_STORE_CAP=1024 -G FAIR=1 -f files.f --top htd_fv_harq_job
+paced: read_slang -D FORMAL -D SYNTHESIS -D HTD_HARQ_K_MAX=64 -D HTD_HARQ_STORE_CAP=1024 -G FAIR=1 -G DONE_MAX=12 -G FULL_MAX=4 -f files.f --top htd_fv_harq_job
 prep -top htd_fv_harq_job
-hazard_group: chformal -assert -remove c:a_* c:a_store_hazard %d c:a_prefill_once %d
+hazard_group: chformal -assert -remove c:a_* c:a_store_hazard %d c:a_prefill_once %d c:a_state_* %d
+hazard_group: chformal -assert -remove c:g_bound.*
 buffers: chformal -assert -remove c:a_* c:a_buffers_apart %d c:a_buffers_in_range %d c:a_start_idle %d
-status_group: chformal -assert -remove c:a_store_hazard c:a_prefill_once c:a_buffers_apart c:a_buffers_in_range c:a_start_idle
-bound: chformal -assert -remove c:a_* c:a_status_bound %d
+status_group: chformal -assert -remove c:a_store_hazard c:a_prefill_once c:a_buffers_apart c:a_buffers_in_range c:a_start_idle c:g_bound.*
+bound: chformal -assert -remove c:a_* c:a_status_bound %d c:g_window.*
+bmc_group: chformal -assert -remove c:a_state_*
 
 [file files.f]
 htd_harq_pkg.sv

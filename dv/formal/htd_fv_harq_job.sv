@@ -57,8 +57,8 @@ module htd_fv_harq_job
   /* verilator lint_off UNUSEDSIGNAL */  // checked by the register and output proofs
   logic                     post_invalid;
   logic                     out_abort;
-  logic         [      2:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [      2:0] queue_level;
   logic                     pre_start;
   harq_ctx_t                pre_ctx;
   logic                     acc_start;
@@ -438,6 +438,274 @@ module htd_fv_harq_job
       && ((x_ctx_r.job.desc.mode == MODE_DISCARD) || x_out_done);
 
   // ===========================================================================
+  // Controller state seen by the harness
+  // ===========================================================================
+
+  localparam int SLOT_W = $clog2(QUEUE_DEPTH);
+
+  // queue and stage tags in age order
+  logic [   TAG_W-1:0] head_tag;
+  logic [FLIGHT_W-1:0] held;
+  logic                queue_tags_ok;
+  logic                tags_in_order;
+
+  assign head_tag = u_job.head_tag_r;
+  assign held = FLIGHT_W'(queue_level) + FLIGHT_W'(u_job.pre_valid_r) + FLIGHT_W'(u_job.acc_valid_r)
+      + FLIGHT_W'(u_job.out_valid_r) + FLIGHT_W'(u_job.wb_valid_r);
+
+  always_comb begin
+    logic      [SLOT_W-1:0] offset;
+    harq_job_t              entry;
+    queue_tags_ok = 1'b1;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      offset = SLOT_W'(slot) - u_job.u_queue.rd_ptr_r;
+      entry  = u_job.u_queue.u_store.mem_r[slot];
+      if ((3'(offset) < queue_level) && (entry.tag != head_tag + TAG_W'(offset))) begin
+        queue_tags_ok = 1'b0;
+      end
+    end
+  end
+
+  assign tags_in_order = (32'(queue_level) <= QUEUE_DEPTH)
+      && (u_job.u_queue.wr_ptr_r == u_job.u_queue.rd_ptr_r + SLOT_W'(queue_level))
+      && (next_tag == head_tag + TAG_W'(queue_level)) && queue_tags_ok
+      && (!u_job.pre_valid_r || (pre_ctx.job.tag == head_tag - TAG_W'(1)))
+      && (!u_job.acc_valid_r
+          || (acc_ctx.job.tag == head_tag - TAG_W'(1) - TAG_W'(u_job.pre_valid_r)))
+      && (flight_r == held);
+
+  // stage flags and fields
+  logic stages_ok;
+  logic regions_ok;
+
+  assign stages_ok = (!u_job.acc_start_r || (u_job.acc_valid_r && !u_job.acc_done_r))
+      && (!u_job.out_start_r || (u_job.out_valid_r && !u_job.out_done_r && !u_job.out_first_r))
+      && (!u_job.wb_start_r || (u_job.wb_valid_r && u_job.wb_started_r && !u_job.wb_done_r))
+      && (!u_job.pre_done_r || u_job.pre_started_r) && (!u_job.out_done_r || u_job.out_first_r)
+      && (!u_job.wb_done_r || u_job.wb_started_r)
+      && (!u_job.pre_valid_r || (pre_ctx.job.desc.mode != MODE_DISCARD)
+          || (u_job.pre_started_r && u_job.pre_done_r))
+      && (!u_job.out_valid_r || (out_ctx.job.desc.mode != MODE_DISCARD))
+      && (!u_job.wb_valid_r || ((wb_ctx.job.desc.mode != MODE_DISCARD) && wb_ctx.job.desc.store
+          && (u_job.wb_abort_r != ABORT_BEFORE)
+          && (u_job.wb_started_r ? (u_job.wb_abort_r != ABORT_OUTPUT)
+                                 : (u_job.wb_abort_r != ABORT_WRITEBACK))))
+      && ((u_job.queue_abort_r >> queue_level) == '0);
+
+  function automatic logic region_kept(input harq_job_t job, input logic [BASE_W:0] region_end);
+    return region_end == (BASE_W + 1)'(job.desc.base) + (BASE_W + 1)'(job.groups);
+  endfunction
+
+  assign regions_ok = (!u_job.pre_valid_r || region_kept(
+      pre_ctx.job, u_job.pre_region_end_r
+  )) && (!u_job.acc_valid_r || region_kept(
+      acc_ctx.job, u_job.acc_region_end_r
+  )) && (!u_job.out_valid_r || region_kept(
+      out_ctx.job, u_job.out_region_end_r
+  )) && (!u_job.wb_valid_r || region_kept(
+      wb_ctx.job, u_job.wb_region_end_r
+  ));
+
+  // verdict register against the descriptor of the cycle before
+  logic verdict_ok;
+
+  assign verdict_ok = u_job.invalid || htd_fv_harq_rules::desc_valid(desc_prev_r);
+
+  // stage units against the stage registers
+  logic units_ok;
+
+  assign units_ok = (pre_busy_r == (u_job.pre_valid_r && u_job.pre_started_r && !u_job.pre_done_r))
+      && (acc_busy_r == (u_job.acc_valid_r && !u_job.acc_start_r && !u_job.acc_done_r))
+      && (out_busy_r == (u_job.out_valid_r && !u_job.out_start_r && !u_job.out_done_r))
+      && (out_first_r == (u_job.out_valid_r && u_job.out_first_r && !u_job.out_done_r))
+      && (wb_busy_r == (u_job.wb_valid_r && u_job.wb_started_r && !u_job.wb_start_r
+                        && !u_job.wb_done_r))
+      && (!pre_busy_r || (pre_buffer_r == pre_ctx.buffer))
+      && (!acc_busy_r || ((acc_buffer_r == acc_ctx.buffer) && (acc_tag_r == acc_ctx.job.tag)
+                          && (acc_uses_r == (acc_ctx.job.desc.mode != MODE_DISCARD))))
+      && (!out_busy_r || ((out_buffer_r == out_ctx.buffer) && (out_tag_r == out_ctx.job.tag)))
+      && (!wb_busy_r || ((wb_buffer_r == wb_ctx.buffer) && (wb_tag_r == wb_ctx.job.tag)));
+
+  // Working buffers by holder. A skipped write-back keeps its buffer until
+  // its status is pushed.
+  logic pre_holds;
+  logic acc_holds;
+  logic out_holds;
+  logic wb_holds;
+  logic buffers_ok;
+
+  assign pre_holds = u_job.pre_valid_r && (pre_ctx.job.desc.mode != MODE_DISCARD);
+  assign acc_holds = u_job.acc_valid_r && (acc_ctx.job.desc.mode != MODE_DISCARD);
+  assign out_holds = u_job.out_valid_r;
+  assign wb_holds  = u_job.wb_valid_r && !u_job.wb_done_r;
+
+  always_comb begin
+    buffers_ok = !(pre_holds && acc_holds && (pre_ctx.buffer == acc_ctx.buffer))
+        && !(pre_holds && out_holds && (pre_ctx.buffer == out_ctx.buffer))
+        && !(pre_holds && wb_holds && (pre_ctx.buffer == wb_ctx.buffer))
+        && !(acc_holds && out_holds && (acc_ctx.buffer == out_ctx.buffer))
+        && !(acc_holds && wb_holds && (acc_ctx.buffer == wb_ctx.buffer))
+        && !(out_holds && wb_holds && (out_ctx.buffer == wb_ctx.buffer))
+        && (!pre_holds || (32'(pre_ctx.buffer) < WBUF_N))
+        && (!acc_holds || (32'(acc_ctx.buffer) < WBUF_N))
+        && (!out_holds || (32'(out_ctx.buffer) < WBUF_N))
+        && (!wb_holds || (32'(wb_ctx.buffer) < WBUF_N));
+    for (int b = 0; b < WBUF_N; b++) begin
+      if (u_job.buffer_used_r[b] != ((pre_holds && (pre_ctx.buffer == BUF_W'(b)))
+                                     || (acc_holds && (acc_ctx.buffer == BUF_W'(b)))
+                                     || (out_holds && (out_ctx.buffer == BUF_W'(b)))
+                                     || (wb_holds && (wb_ctx.buffer == BUF_W'(b))))) begin
+        buffers_ok = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stays in output and write-back
+  // ===========================================================================
+
+  // A job in output or write-back can be overtaken by later jobs that end
+  // earlier, one per cycle at most. Without the fairness assumptions that
+  // goes on until NEXT_TAG wraps onto the waiting job's tag, so the tag and
+  // followed-job invariants hold only with them. The limits count from the
+  // first cycle in the stage, and a write-back waits for at most one COMBINE
+  // prefill before it starts.
+  localparam int WB_START_MAX = DONE_MAX + 2;
+  localparam int WB_END_MAX = 2 * DONE_MAX + 2;
+  localparam int WB_STAY_MAX = WB_END_MAX + FULL_MAX;
+  localparam int OUT_STAY_MAX = WB_STAY_MAX + 1 + FULL_MAX;
+  localparam int STAY_W = $clog2(OUT_STAY_MAX + 2);
+
+  logic [STAY_W-1:0] out_stay_r;
+  logic [STAY_W-1:0] wb_stay_r;
+
+  function automatic logic [STAY_W-1:0] stay_step(input logic [STAY_W-1:0] stay);
+    return (stay == '1) ? stay : stay + STAY_W'(1);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    out_stay_r <= u_job.acc_move ? '0 : stay_step(out_stay_r);
+    wb_stay_r  <= u_job.out_move ? '0 : stay_step(wb_stay_r);
+  end
+
+  logic pre_reads;
+  logic paces_ok;
+  logic stays_ok;
+
+  assign pre_reads = u_job.pre_valid_r && (pre_ctx.job.desc.mode == MODE_COMBINE);
+
+  assign paces_ok = (!pre_busy_r || ((pre_count_r != '0) && (32'(pre_count_r) <= DONE_MAX)))
+      && (!acc_busy_r || ((acc_count_r != '0) && (32'(acc_count_r) <= DONE_MAX)))
+      && (!out_busy_r || ((out_count_r != '0) && (32'(out_count_r) <= DONE_MAX)))
+      && (!wb_busy_r || ((wb_count_r != '0) && (32'(wb_count_r) <= DONE_MAX)))
+      && (32'(full_run_r) <= FULL_MAX);
+
+  assign stays_ok = (!u_job.out_start_r || (out_stay_r == '0))
+      && (!out_busy_r || (32'(out_stay_r) == 32'(out_count_r)))
+      && (!(u_job.out_valid_r && u_job.wb_valid_r) || (out_stay_r <= wb_stay_r))
+      && (!(u_job.out_valid_r && u_job.out_done_r && !u_job.wb_valid_r)
+          || (32'(out_stay_r) <= WB_STAY_MAX + 1 + 32'(full_run_r)))
+      && (!u_job.wb_start_r || (32'(wb_stay_r) <= WB_START_MAX))
+      && (!wb_busy_r || (32'(wb_stay_r) <= WB_START_MAX + 32'(wb_count_r)))
+      && (!(u_job.wb_valid_r && (u_job.wb_done_r || u_job.wb_skipped))
+          || (32'(wb_stay_r) <= WB_END_MAX + 32'(full_run_r)))
+      && (!(u_job.wb_valid_r && !u_job.wb_started_r && (u_job.wb_abort_r == ABORT_NONE))
+          || (wb_stay_r == '0) || (pre_reads && !u_job.pre_started_r && (wb_stay_r == STAY_W'(1)))
+          || (pre_reads && pre_busy_r && (32'(wb_stay_r) <= 32'(pre_count_r) + 1)));
+
+  // Ages count the tags accepted after a job. Every job that overtook the
+  // job in output or write-back adds one.
+  function automatic logic [TAG_W-1:0] age_of(input logic [TAG_W-1:0] tag);
+    return next_tag - TAG_W'(1) - tag;
+  endfunction
+
+  function automatic logic is_live(input logic [TAG_W-1:0] tag);
+    return (age_of(tag) < TAG_W'(queue_level)) || (u_job.pre_valid_r && (pre_ctx.job.tag == tag)) ||
+        (u_job.acc_valid_r && (acc_ctx.job.tag == tag)) ||
+        (u_job.out_valid_r && (out_ctx.job.tag == tag)) ||
+        (u_job.wb_valid_r && (wb_ctx.job.tag == tag));
+  endfunction
+
+  logic [TAG_W-1:0] out_younger;
+  logic [TAG_W-1:0] wb_younger;
+  logic [TAG_W-1:0] out_age;
+  logic [TAG_W-1:0] wb_age;
+  logic             ages_ok;
+
+  assign out_younger = TAG_W'(queue_level) + TAG_W'(u_job.pre_valid_r) + TAG_W'(u_job.acc_valid_r);
+  assign wb_younger = out_younger + TAG_W'(u_job.out_valid_r);
+
+  assign out_age = age_of(out_ctx.job.tag);
+  assign wb_age = age_of(wb_ctx.job.tag);
+
+  assign ages_ok = (!u_job.out_valid_r
+                    || ((out_age >= out_younger) && (out_age <= out_younger + TAG_W'(out_stay_r))))
+      && (!u_job.wb_valid_r || ((wb_age >= wb_younger)
+          && (wb_age <= wb_younger + TAG_W'(OUT_STAY_MAX) + TAG_W'(wb_stay_r))))
+      && (!(u_job.out_valid_r && u_job.wb_valid_r) || (wb_age > out_age));
+
+  logic watched_live;
+
+  assign watched_live = is_live(i_tag);
+
+  // ===========================================================================
+  // Followed job against the stage that holds it
+  // ===========================================================================
+
+  logic [TAG_W-1:0] x_offset;
+  logic             x_in_queue;
+  logic             x_in_pre;
+  logic             x_in_acc;
+  logic             x_in_out;
+  logic             x_in_wb;
+  logic             x_in_flight;
+  logic             x_later_clear;
+  logic             x_queue_ok;
+  logic             x_pre_ok;
+  logic             x_acc_ok;
+  logic             x_out_ok;
+  logic             x_wb_ok;
+
+  assign x_offset = x_tag_r - head_tag;
+  assign x_in_queue = (x_offset < TAG_W'(queue_level));
+  assign x_in_pre = u_job.pre_valid_r && (pre_ctx.job.tag == x_tag_r);
+  assign x_in_acc = u_job.acc_valid_r && (acc_ctx.job.tag == x_tag_r);
+  assign x_in_out = u_job.out_valid_r && (out_ctx.job.tag == x_tag_r);
+  assign x_in_wb = u_job.wb_valid_r && (wb_ctx.job.tag == x_tag_r);
+
+  assign x_in_flight = x_in_queue || x_in_pre || x_in_acc || x_in_out || x_in_wb;
+
+  assign x_later_clear = !x_out_done_r && !x_wb_started_r && !x_wb_done_r;
+
+  assign x_queue_ok = !x_pre_started_r && (x_place_r == PLACE_PRE) && !x_acc_done_r
+      && x_later_clear && (x_aborted_r == u_job.queue_abort_r[x_offset[SLOT_W-1:0]])
+      && (x_cancel_r == x_aborted_r);
+
+  assign x_pre_ok = (x_pre_started_r == (u_job.pre_started_r && pre_holds))
+      && (x_place_r == PLACE_PRE) && !x_acc_done_r && x_later_clear
+      && (x_aborted_r == (u_job.pre_abort_r != ABORT_NONE)) && (x_cancel_r == x_aborted_r);
+
+  assign x_acc_ok = (x_pre_started_r == (acc_ctx.job.desc.mode != MODE_DISCARD))
+      && (x_place_r == (u_job.acc_start_r ? PLACE_PRE : PLACE_ACC))
+      && (u_job.acc_start_r || (x_ctx_r == acc_ctx)) && (x_acc_done_r == u_job.acc_done_r)
+      && (!u_job.acc_done_r || (x_result_r == u_job.acc_result_r)) && x_later_clear
+      && (x_aborted_r == (u_job.acc_abort_r != ABORT_NONE)) && (x_cancel_r == x_aborted_r);
+
+  assign x_out_ok = x_pre_started_r && (x_place_r == (u_job.out_start_r ? PLACE_ACC : PLACE_OUT))
+      && (x_ctx_r == out_ctx) && x_acc_done_r && (x_result_r == u_job.out_result_r)
+      && (x_out_done_r == u_job.out_done_r) && !x_wb_started_r && !x_wb_done_r
+      && (x_aborted_r == (u_job.out_abort_r != ABORT_NONE)) && (x_cancel_r == x_aborted_r);
+
+  // The output stage keeps the context of a job that went on to write-back
+  // until the next output start, and the hazard check reads it there.
+  assign x_wb_ok = x_pre_started_r && ((x_place_r == PLACE_WB) || ((x_place_r == PLACE_OUT)
+      && (u_job.out_start_r || (!u_job.out_valid_r && (out_ctx == wb_ctx)))))
+      && (x_ctx_r == wb_ctx) && x_acc_done_r && x_out_done_r && (x_result_r == u_job.wb_result_r)
+      && (x_wb_started_r == (u_job.wb_started_r && !u_job.wb_start_r))
+      && (x_wb_done_r == u_job.wb_done_r) && (x_aborted_r == (u_job.wb_abort_r != ABORT_NONE))
+      && (x_cancel_r == ((u_job.wb_abort_r != ABORT_NONE) && !u_job.wb_started_r));
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -465,6 +733,12 @@ module htd_fv_harq_job
     htd_sva_tally::expect_property({scope, ".a_flight"});
     htd_sva_tally::expect_property({scope, ".a_status_fields"});
     htd_sva_tally::expect_property({scope, ".a_status_after_stages"});
+    htd_sva_tally::expect_property({scope, ".a_state_tags"});
+    htd_sva_tally::expect_property({scope, ".a_state_stages"});
+    htd_sva_tally::expect_property({scope, ".a_state_regions"});
+    htd_sva_tally::expect_property({scope, ".a_state_units"});
+    htd_sva_tally::expect_property({scope, ".a_state_buffers"});
+    htd_sva_tally::expect_property({scope, ".a_state_verdict"});
     htd_sva_tally::expect_property({scope, ".s_store_hazard"});
     htd_sva_tally::expect_property({scope, ".s_buffers_apart"});
     htd_sva_tally::expect_property({scope, ".s_start_idle"});
@@ -475,6 +749,16 @@ module htd_fv_harq_job
     if (FAIR) begin
       htd_sva_tally::expect_property({scope, ".a_status_bound"});
       htd_sva_tally::expect_property({scope, ".s_status_bound"});
+      htd_sva_tally::expect_property({scope, ".a_window_paces"});
+      htd_sva_tally::expect_property({scope, ".a_window_stays"});
+      htd_sva_tally::expect_property({scope, ".a_window_ages"});
+      htd_sva_tally::expect_property({scope, ".a_window_watched"});
+      htd_sva_tally::expect_property({scope, ".a_follow_live"});
+      htd_sva_tally::expect_property({scope, ".a_follow_queue"});
+      htd_sva_tally::expect_property({scope, ".a_follow_prefill"});
+      htd_sva_tally::expect_property({scope, ".a_follow_accumulate"});
+      htd_sva_tally::expect_property({scope, ".a_follow_output"});
+      htd_sva_tally::expect_property({scope, ".a_follow_writeback"});
       $display("%s: status bound %0d cycles after the post", scope, STATUS_BOUND);
     end
   end
@@ -524,6 +808,61 @@ module htd_fv_harq_job
   assert property (@(posedge i_clk) init_r || !i_rst_n || !x_push || x_stages_ok)
     `HTD_FV_COUNT(".a_status_after_stages");
 
+  // Invariants of the controller state. They hold from reset and make the
+  // hazard and status proofs inductive.
+  a_state_tags :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || tags_in_order)
+    `HTD_FV_COUNT(".a_state_tags");
+  a_state_stages :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || stages_ok)
+    `HTD_FV_COUNT(".a_state_stages");
+  a_state_regions :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || regions_ok)
+    `HTD_FV_COUNT(".a_state_regions");
+  a_state_units :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || units_ok) `HTD_FV_COUNT(".a_state_units");
+  a_state_buffers :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || buffers_ok)
+    `HTD_FV_COUNT(".a_state_buffers");
+  a_state_verdict :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || verdict_ok)
+    `HTD_FV_COUNT(".a_state_verdict");
+
+  // tag order and followed job, with the fairness assumptions only
+  if (FAIR) begin : g_window
+    a_window_paces :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || paces_ok)
+      `HTD_FV_COUNT(".a_window_paces");
+    a_window_stays :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || stays_ok)
+      `HTD_FV_COUNT(".a_window_stays");
+    a_window_ages :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || ages_ok)
+      `HTD_FV_COUNT(".a_window_ages");
+    a_window_watched :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || (tag_live_r == watched_live))
+      `HTD_FV_COUNT(".a_window_watched");
+
+    a_follow_live :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || !x_live_r || x_in_flight)
+      `HTD_FV_COUNT(".a_follow_live");
+    a_follow_queue :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || !x_live_r || !x_in_queue || x_queue_ok)
+      `HTD_FV_COUNT(".a_follow_queue");
+    a_follow_prefill :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || !x_live_r || !x_in_pre || x_pre_ok)
+      `HTD_FV_COUNT(".a_follow_prefill");
+    a_follow_accumulate :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || !x_live_r || !x_in_acc || x_acc_ok)
+      `HTD_FV_COUNT(".a_follow_accumulate");
+    a_follow_output :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || !x_live_r || !x_in_out || x_out_ok)
+      `HTD_FV_COUNT(".a_follow_output");
+    a_follow_writeback :
+    assert property (@(posedge i_clk) init_r || !i_rst_n || !x_live_r || !x_in_wb || x_wb_ok)
+      `HTD_FV_COUNT(".a_follow_writeback");
+  end
+
   if (FAIR) begin : g_bound
     a_status_bound :
     assert property (@(posedge i_clk)
@@ -534,7 +873,7 @@ module htd_fv_harq_job
   // The assumptions leave the hazard, both buffers and aborts reachable.
   c_prefill_waited :
   cover property (@(posedge i_clk)
-    !init_r && i_rst_n && combine_start && x_pre_started_r && x_writes && x_wb_done_r
+    !init_r && i_rst_n && combine_start && x_live_r && x_pre_started_r && x_writes && x_wb_done_r
     && htd_fv_harq_rules::jobs_overlap(
       pre_ctx.job, x_job
   ));

@@ -327,6 +327,69 @@ module htd_fv_harq_regs
   ));
 
   // ===========================================================================
+  // Job controller state against the followed post
+  // ===========================================================================
+
+  // The followed job sits in the descriptor queue at its tag's distance from
+  // the head, in prefill, or in accumulate in its start cycle, and holds the
+  // job derived from its post. Queued tags run on from the head and the
+  // stages hold the tags just below it, so no other job carries the followed
+  // tag to accumulate. These invariants make the arrival check inductive.
+  localparam int SLOT_W = $clog2(QUEUE_DEPTH);
+
+  harq_job_t             expected_job;
+  harq_job_t             shadow_job;
+  logic      [TAG_W-1:0] x_offset;
+  harq_job_t             x_queued;
+  logic                  x_in_queue;
+  logic                  queue_tags_ok;
+  logic                  stage_tags_ok;
+  logic                  check_ok;
+  logic                  followed_ok;
+
+  assign expected_job = htd_fv_harq_rules::job_of(x_desc_r, x_tag_r);
+  assign shadow_job = htd_fv_harq_rules::job_of(desc, '0);
+  assign x_offset = x_tag_r - u_job.head_tag_r;
+  assign x_queued     = harq_job_t'(u_job.u_queue.u_store.mem_r[u_job.u_queue.rd_ptr_r
+                                                                + SLOT_W'(x_offset)]);
+  assign x_in_queue = x_offset < TAG_W'(u_job.u_queue.level_r);
+
+  // queued tags from the head's on
+  always_comb begin
+    queue_tags_ok = (32'(u_job.u_queue.level_r) <= QUEUE_DEPTH)
+                    && (u_job.u_queue.wr_ptr_r
+                        == u_job.u_queue.rd_ptr_r + SLOT_W'(u_job.u_queue.level_r))
+                    && (u_job.next_tag_r == u_job.head_tag_r + TAG_W'(u_job.u_queue.level_r));
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      harq_job_t queued;
+      queued = harq_job_t'(u_job.u_queue.u_store.mem_r[u_job.u_queue.rd_ptr_r+SLOT_W'(entry)]);
+      if (entry < int'(u_job.u_queue.level_r)) begin
+        queue_tags_ok = queue_tags_ok && (queued.tag == u_job.head_tag_r + TAG_W'(entry));
+      end
+    end
+  end
+
+  // prefill and a starting accumulate hold the tags just below the head
+  assign stage_tags_ok = (!u_job.pre_valid_r
+                          || (u_job.pre_ctx_r.job.tag == u_job.head_tag_r - TAG_W'(1)))
+                         && (!u_job.acc_start_r
+                             || (u_job.acc_ctx_r.job.tag
+                                 == u_job.head_tag_r - TAG_W'(1) - TAG_W'(u_job.pre_valid_r)));
+
+  // The verdict register answers for the shadow of the cycle before, which
+  // no write changed when that cycle was a setup phase.
+  assign check_ok = (!held_r || u_job.u_check.o_invalid)
+                    && (!setup_r || u_job.u_check.o_invalid
+                        || ((u_job.u_check.o_r == shadow_job.r)
+                            && (u_job.u_check.o_nd == shadow_job.nd)
+                            && (u_job.u_check.o_k0 == shadow_job.k0)
+                            && (u_job.u_check.o_groups == shadow_job.groups)));
+
+  assign followed_ok = !x_held_r || x_arrives
+                       || (x_in_queue ? (x_queued == expected_job)
+                           : (u_job.pre_valid_r && (u_job.pre_ctx_r.job == expected_job)));
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -341,6 +404,10 @@ module htd_fv_harq_regs
     htd_sva_tally::expect_property({scope, ".a_post_answer"});
     htd_sva_tally::expect_property({scope, ".a_abort_command"});
     htd_sva_tally::expect_property({scope, ".a_post_whole"});
+    htd_sva_tally::expect_property({scope, ".a_inv_queue_tags"});
+    htd_sva_tally::expect_property({scope, ".a_inv_stage_tags"});
+    htd_sva_tally::expect_property({scope, ".a_inv_check"});
+    htd_sva_tally::expect_property({scope, ".a_inv_followed"});
     htd_sva_tally::expect_property({scope, ".s_shadow_stable"});
     htd_sva_tally::expect_property({scope, ".s_shadow_written"});
     htd_sva_tally::expect_property({scope, ".s_post_command"});
@@ -373,6 +440,19 @@ module htd_fv_harq_regs
   a_post_whole :
   assert property (@(posedge i_clk) init_r || !i_rst_n || arrival_ok)
     `HTD_FV_COUNT(".a_post_whole");
+
+  // invariants that make the arrival check inductive
+  a_inv_queue_tags :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || queue_tags_ok)
+    `HTD_FV_COUNT(".a_inv_queue_tags");
+  a_inv_stage_tags :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || stage_tags_ok)
+    `HTD_FV_COUNT(".a_inv_stage_tags");
+  a_inv_check :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || check_ok) `HTD_FV_COUNT(".a_inv_check");
+  a_inv_followed :
+  assert property (@(posedge i_clk) init_r || !i_rst_n || followed_ok)
+    `HTD_FV_COUNT(".a_inv_followed");
 
   // The assumptions leave rewritten shadows behind a queued post possible.
   c_arrival_rewritten :
