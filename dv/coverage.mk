@@ -15,10 +15,11 @@ COV_BIND   := dv/cov/htd_cover.sv
 COV_PLAN   := doc/test_plan.rst
 COV_TARGET := 90
 
-# Only top_long wraps the job tag. The longest runs come first, so that under
-# make -j they overlap the short ones rather than follow them.
-COV_TESTS := long stress random perf k40 siso b2b erasure awgn wrap crc nonperm framing regs \
-             abort reset
+# top_long and top_abortnext wrap the job tag. The longest runs come first, so
+# that under make -j they overlap the short ones rather than follow them.
+COV_TESTS := long stress random perf abortnext idlecount k40 siso b2b erasure awgn wrap crc \
+             nonperm framing regs abort reset samecycle qppedge shadow queuerace resetregs \
+             firstlast
 
 # tb.mk and model.mk are read after this file, so their variables appear in
 # recipes only, and the prerequisites are listed here.

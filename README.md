@@ -31,6 +31,7 @@ Firmware posts job descriptors over APB4, channel LLRs arrive on an AXI4-Stream 
 - Dynamic state-metric compression (rotation, width evaluation, adaptive shift to 8 bits) in front of every window and boundary memory.
 - CRC-24 early stop, and a CRC check of the delivered bits in the status word.
 - Four-entry descriptor queue, per-stage job contexts, abort by job tag, framing checks with a first-beat marker.
+- A descriptor with another K, SISO count or iteration limit takes effect at the next block boundary, 25 idle SISO cycles after the previous block (`test-top-perf`, `test-top-b2b`). Register writes during a block change only the shadow descriptor (`test-top-shadow`, the proofs `regs-es1` and `regs-es0`).
 - Build options `COMPRESS_EN` and `EARLY_STOP_EN`.
 
 The interface is specified in `doc/interface.rst`, the microarchitecture is described in `doc/architecture.rst`, and the design review of both blocks is kept in `doc/design_review.rst`. The register map for software is `include/htd_regs.h`.
@@ -71,7 +72,7 @@ The test command is
 make -j$(nproc) lint test elab
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the four decoder builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1) and the four HARQ builds (default, `STORE_COMPRESS_EN` = 0, `WBUF_N` = 3, `MANT_W` = 8). `make test` runs the unit and top-level tests of both blocks and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs what it needs, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`. `make synth`, `make synth-harq`, `make pnr`, `make ber`, `make ber-quick` and `make ber-harq` run outside CI. A full `.ci/run` from a fresh clone with an empty HOME took 25 minutes (1523 s) on an 8-core machine with no other job running: about 7 minutes for lint, test and elab, 14 for coverage and formal, and 4 for the mutants.
+`make lint` runs Verilator `-Wall` and slang on the four decoder builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1) and the four HARQ builds (default, `STORE_COMPRESS_EN` = 0, `WBUF_N` = 3, `MANT_W` = 8). `make test` runs the unit and top-level tests of both blocks and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs the Debian packages it uses, checks that Verilator, slang, Yosys, SymbiYosys, Yices, Bitwuzla and Verible are on PATH and that `$PDK_ROOT` holds the IHP SG13G2 kit, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`. `make synth`, `make synth-harq`, `make pnr`, `make ber`, `make ber-quick` and `make ber-harq` run outside CI. A full `.ci/run` from a fresh clone with an empty HOME took 25 minutes (1523 s) on an 8-core machine with no other job running: about 7 minutes for lint, test and elab, 14 for coverage and formal, and 4 for the mutants.
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its built-in slang front end, SymbiYosys with Yices, Verible, lcov, Icarus Verilog 13, the OpenROAD flow scripts and g++. The IHP SG13G2 kit is read from `$PDK_ROOT` and nothing of it is copied into the repository.
 
@@ -92,7 +93,7 @@ The tables list the measured figures against the requirements' targets, with the
 | Switch cycles at each block start of 6144, 1024, 6144 and 6144, 40 (CRC stop after one half-iteration), 48 and 6144, 40, 6144 | 25 | at most 40 | `make test` (`test-top-perf`) |
 | Starved cycles in the same sequences | 0 | reported | `make test` (`test-top-perf`) |
 | Output words per cycle, K = 6144, no backpressure | 1.00 | 1 | `make test` (`test-top-perf`) |
-| K = 6144 load time with decode reads taking two of every eight cycles | 1541 cycles | about 1600 | `make test` (`test-ingest`) |
+| K = 6144 load time with decode reads taking two of every eight cycles | 1541 cycles | at most 1600 | `make test` (`test-ingest`) |
 | State-metric memory bits, compressed / uncompressed build | 40,832 / 56,320 = 72.5 % | at most 78 % | `make test` (`test-sm-bits`) |
 | 1 % FER point, K = 6144, six iterations, compressed build | 0.842 dB | | `make ber` |
 | 1 % FER point, uncompressed build | 0.842 dB (compressed is 0.000 dB away) | within 0.1 dB | `make ber` |
@@ -116,7 +117,7 @@ The tables list the measured figures against the requirements' targets, with the
 | Working-buffer macro bits, two buffers | 393,216 (64 two-port macros) | | `make test` (`test-harq-store-bits`) |
 | 1 % BLER after rv 0 and rv 2, K = 6144, E = 9216 each, COMBINE, decoder model at six iterations: compressed and uncompressed store | -2.075 dB and -2.162 dB Eb/N0 per transmission, 0.087 dB apart | within 0.1 dB | `make ber-harq` |
 | Line and branch coverage of `rtl/htd_harq_*`, from `verilator_coverage` and lcov | 99.5 % (1291 of 1298) and 99.2 % (605 of 610), 24 of 24 cover points | 90 % | `make coverage` (`coverage-harq`) |
-| Formal proofs at reduced sizes, with their cover tasks | 15 of 15 tasks pass: 5 unbounded (abc pdr or k-induction), 6 bounded at depths 18 to 32, 4 cover tasks. 8 unbounded tasks in `make formal-long` did not close or were not run | all | `make formal` |
+| Formal proofs at reduced sizes, with their cover tasks | 22 of 22 tasks pass: 12 unbounded (abc pdr or k-induction), 6 bounded at depths 18 to 32, 4 cover tasks. The progress bound `harq_job-bound` in `make formal-long` fails (see the known issues) | all | `make formal` |
 | Mutants killed (deliberate test bugs) | 28 of 30, two survivors waived with reasons | all | `make mutants` |
 | Synthesis, default build at full size: cells and area | 59,839 cells (12,658 flip-flops), 35.44 mm2 with the macros | | `make synth-harq` |
 | SRAM macros | 56 RM_IHPSG13_1P_2048x64 and 14 RM_IHPSG13_1P_4096x8 (store), 32 RM_IHPSG13_2P_512x8 and 32 RM_IHPSG13_2P_512x16 (working buffers) | | `make synth-harq` |
@@ -128,7 +129,7 @@ The error-rate sweep decodes the same frames with the compressed build, the unco
 
 `make ber-harq` sends every frame through the HARQ model twice, once with the compressed and once with the uncompressed store, then decodes it with the decoder's bit-exact model at six iterations. Each frame is a random K = 6144 block, encoded, rate-matched to E = 9216 for rv 0 and for rv 2, and sent over BPSK on AWGN, the second transmission combined with the first (NEW then COMBINE, N_cb = K_w). The sweep runs from -2.30 to -1.90 dB Eb/N0 per transmission in steps of 0.05 dB with 2000 frames per point on a fixed seed, and the crossings are interpolated between the points around 1 % BLER. Only 12 to 41 block errors fall near each crossing, so the gap of 0.087 dB is uncertain by roughly 0.02 dB either way.
 
-The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs: one-line RTL faults drawn with `shuf` by `dv/mutants/draw.sh`, half in control files and half in datapath files, each with the test that runs against it. The decoder rows M01 to M32 were drawn first. Row M12 left the table because its fault (a declaration width) fails lint, and two rows were drawn to replace it. Row M19 left it when the SISO's position became a port, because its line is gone. The HARQ rows M33 to M63 were drawn in one draw (`draw.sh -b harq`) once every HARQ unit had its tests, each with its unit test or else the shortest top-level HARQ test whose coverage run executes the line. They were written to the table before any run but committed only after their runs. M62 left the table because its fault does not build, and M63 replaced it. M59 first named `test-harq-smoke`, which never has a store read and write in one cycle, and now names `test-harq-framing`, which does. `dv/mutants/run.sh` applies each mutant to its own copy of the repository, lints every file list that names the mutated file with Verilator `-Wall` and runs the named test. Only a failed check kills a mutant: a FAIL line, a count with failures (the cycle watchdogs included) or an assertion. A survivor not listed in `dv/mutants/waivers.tsv`, a lint warning, a build error, a crash without a failed check or a run past 15 minutes fails `make mutants`. Two HARQ rows survive and are waived there with their reasons (M42 and M63, each a reset value that no output can see because the register is loaded before it is read). Each test first runs once on an unmutated copy, which must pass. That copy starts from the objects left by `make test`, and every mutant build of the test starts from its objects, so make recompiles only the generated C++ files whose text the fault changed. The HARQ testbench inlines its modules, so a HARQ fault changes most of the generated C++ and its rows take about a minute each. With two mutants at a time and a load average of about 21, the 30 HARQ rows took 20 minutes and 36 CPU-minutes. In the full `.ci/run` on an otherwise idle machine, the whole table of 60 rows took about 4 minutes with four mutants at a time.
+The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs: one-line RTL faults drawn with `shuf` by `dv/mutants/draw.sh`, half in control files and half in datapath files, each with the test that runs against it. The decoder rows M01 to M30 were drawn first. Row M12 left the table because its fault (a declaration width) fails lint, and M31 and M32 were drawn after it. Row M19 left it when the SISO's position became a port, because its line is gone. The HARQ rows M33 to M63 were drawn in one draw (`draw.sh -b harq`) once every HARQ unit had its tests, each with its unit test or else the shortest top-level HARQ test whose coverage run executes the line. They were written to the table before any run but committed only after their runs. M62 left the table because its fault does not build, and M63 replaced it. M59 first named `test-harq-smoke`, which never has a store read and write in one cycle, and now names `test-harq-framing`, which does. `dv/mutants/run.sh` applies each mutant to its own copy of the repository, lints every file list that names the mutated file with Verilator `-Wall` and runs the named test. Only a failed check kills a mutant: a FAIL line, a count with failures (the cycle watchdogs included) or an assertion. A survivor not listed in `dv/mutants/waivers.tsv`, a lint warning, a build error, a crash without a failed check or a run past 15 minutes fails `make mutants`. Two HARQ rows survive and are waived there with their reasons (M42 and M63, each a reset value that no output can see because the register is loaded before it is read). Each test first runs once on an unmutated copy, which must pass. That copy starts from the objects left by `make test`, and every mutant build of the test starts from its objects, so make recompiles only the generated C++ files whose text the fault changed. The HARQ testbench inlines its modules, so a HARQ fault changes most of the generated C++ and its rows take about a minute each. With two mutants at a time and a load average of about 21, the 30 HARQ rows took 20 minutes and 36 CPU-minutes. In the full `.ci/run` on an otherwise idle machine, the whole table of 60 rows took about 4 minutes with four mutants at a time.
 
 ## Layout
 
@@ -163,11 +164,15 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 - The output runs one cycle slower per segment when L is not a multiple of 32, and the packer leaves two idle cycles between blocks. The one-word-per-cycle figure above holds for K = 6144.
 - Coverage misses the saturation arm of the 32-bit idle and decode counters in `htd_iter_ctrl`, which needs 2^32 cycles without a block start, the two arms of the `sat_v` function in `htd_siso`, which run but which Verilator 5.052 does not count inside a function, the arms of `htd_acs_r4` that a parameter rules out, and the cleared write mask of the two-port wrapper's behavioural model, which only the HARQ block uses and whose runs count only `rtl/htd_harq_*` (all listed in `doc/test_plan.rst`, section 4.4). The HARQ coverage misses 7 lines and 5 branches of `rtl/htd_harq_*`, which `build/cov-harq/annotate` lists after a run. Code excluded with Verilator's pragmas has no coverage point, so a run cannot show that an unreachable arm was taken.
 - With coefficients that form no permutation, a read and a write can meet on one a-priori word, and the read is dropped. The specification leaves those decisions unspecified, and the block still returns one status word and K bits.
-- Under the metric bound the compressor never applies a shift of 2, so one bit of every compressed word is never used.
+- The metric bound program finds no input that spreads a metric vector beyond 251, so no run applies a shift of 2 and one bit of every compressed word goes unused.
 - The proofs do not show that each SISO reaches the sub-bank that holds its position, which rests on the bit-exact simulations. The stage bounds of the job-completion proofs are safe rather than tight, the load proof takes well-framed streams only (framing faults rest on `top_framing`, `top_random` and `top_stress`), and the load, start and output proofs run the build with early stop only.
 - The CI run takes 25 minutes on 8 cores and would take several times as long on a 2-core machine.
-- The switch cycles (25) are above the architecture's estimate of about 15, because a job starts only after the previous job's stop decision. The target of 40 is met.
-- The unbounded HARQ proofs of the store hazard, of one status word per job and of the block flags (`harq_job-hazard`, `harq_job-status`, `harq_out-flags`) did not close with `abc pdr` within 17 to 41 minutes at the reduced sizes on a loaded machine, and the progress bounds (`harq_job-bound`, `harq_out-bound`) and the unbounded forms of `harq_ingest-placed`, `harq_ingest-values` and `harq_regs-whole` were not run. They stay in `make formal-long`, outside CI. `make formal` runs the bounded tasks of the same groups (depths 18 to 32, `doc/test_plan.rst` section 7.4), and the properties also run as concurrent assertions in `test-harq-formal-sva`.
+- The progress bound of the HARQ job controller (`harq_job-bound`, a status word within 73 cycles of its post) is wrong and fails: a COMBINE job whose region overlaps the job before it waits for that job's write-back, so a sequence of such jobs takes up to 114 cycles. It stays in `make formal-long`, outside CI, and no HARQ job-completion bound is proved. The hazard and status proofs close only under the harness's fairness assumptions (a unit ends within 12 cycles, the status FIFO stays full for at most 4).
+- The decoder testbench's reset driver holds `i_rst_n` low for one sampled edge fewer than it is asked for, so a reset of one cycle does nothing. Every test asks for two or more cycles, and `top_resetregs` asks for two to get a one-edge reset.
+- The top-level HARQ tests never reach the second forwarding source of the accumulate pipeline (`c_forward_hist2` in `htd_harq_wbuf_acc`), which only `test-harq-wbuf` drives.
+- The HARQ specification does not say which abort case an abort in the exact cycle a write-back starts gets, nor the order of two status words that enter the FIFO in one cycle. The tests avoid the first and check only that neither word of the second is lost.
+- The HARQ block has no gate-level test or reset check from X, because `syn/gl.mk` takes the decoder's netlist only.
+- The layered LDPC decoder for NR base graphs, which the requirements name as the user's next need after the HARQ block, is not built.
 - The HARQ mutant rows were written to the table before their runs but committed after them, together with the change of M59's test and the removal of M62.
 - The error-rate gap of `make ber-harq` (0.087 dB against 0.1 dB) rests on 12 to 41 block errors near each crossing, so it is uncertain by about 0.02 dB.
 - `o_soft_tready` of the HARQ block depends on `i_soft_tuser` through two or three gates, because a discarded or cut beat is taken at once while a placed beat waits for the walk. The path fits the port budgets of `syn/htd.sdc`.
