@@ -45,7 +45,7 @@ Unit                   Modules
 Common                 ``htd_pkg``, ``htd_top``, ``htd_fifo``, ``htd_ram_1p``, ``htd_ram_2p``, ``htd_regfile``
 Job controller         ``htd_job_ctrl``
 Register file          ``htd_apb_regs``
-Ingest, LLR buffer     ``htd_ingest``, ``htd_llr_buf``, ``htd_tail_metric``, ``htd_crc_seed``
+Ingest, LLR buffer     ``htd_ingest``, ``htd_ingest_rows``, ``htd_llr_buf``, ``htd_tail_metric``, ``htd_crc_seed``
 Decode core            ``htd_dec_core``, ``htd_iter_ctrl``, ``htd_llr_feed``, ``htd_qpp_agu``, ``htd_bank_net``, ``htd_apriori_mem``, ``htd_hd_buf``, ``htd_crc_acc``
 Radix-4 SISO           ``htd_siso``, ``htd_bmu``, ``htd_acs_r4``, ``htd_llr_r4``, ``htd_win_mem``, ``htd_bnd_mem``
 Compression            ``htd_sm_compress``, ``htd_sm_restore``

@@ -7,19 +7,25 @@ Hull-TDEC HARQ Soft-Buffer Microarchitecture
 
 The HARQ soft-buffer manager is a five-stage job pipeline around ``WBUF_N`` working buffers and one store. The job controller (``htd_harq_job``) takes accepted descriptors from a four-entry queue and moves each job through prefill, accumulate, output and write-back. Every stage holds the job's context (``harq_ctx_t``: the tag, the descriptor, the fields derived at post and the working buffer), so a stage never reads the shadow registers and a new K, E or N_cb takes effect at a code-block boundary. The table lists the units.
 
-========================  =========================================================================
-Module                    Function
-========================  =========================================================================
-``htd_harq_regs``         APB4 registers, shadow descriptor, status FIFO, interrupt
-``htd_harq_job``          Validation, queue, stage contexts, buffer allocation, store hazard, abort, status
-``htd_harq_ingest``       Input stream framing and beat split, with ``htd_harq_walk`` for the positions
-``htd_harq_wbuf``         Working buffers in two-port SRAM macros, skewed banks, read-modify-write
-``htd_harq_out``          Output former with gearbox, fillers and output scaling
-``htd_harq_xfer``         Prefill and write-back engines with their gearboxes
-``htd_harq_store``        Store macros and the arbiter between prefill reads and write-back writes
-``htd_harq_compress``     Group compressor, one pipeline stage
-``htd_harq_restore``      Group restorer, one pipeline stage
-========================  =========================================================================
+=======================  =================================================================================
+Module                   Function
+=======================  =================================================================================
+``htd_harq_regs``        APB4 registers, shadow descriptor, status FIFO, interrupt
+``htd_harq_desc_check``  Descriptor validation and the fields derived at post
+``htd_harq_job``         Validation, queue, stage contexts, buffer allocation, store hazard, abort, status
+``htd_harq_ingest``      Input stream framing and beat split, with ``htd_harq_walk`` for the positions
+``htd_harq_walk_cols``   Column planner of the position walk
+``htd_harq_wbuf``        Working buffers in two-port SRAM macros, skewed banks, read-modify-write
+``htd_harq_wbuf_acc``    Read-modify-write pipeline of the working buffers with forwarding
+``htd_harq_lane_rot``    Sixteen-lane barrel rotation between lane order and bank order
+``htd_harq_out``         Output former with gearbox, fillers and output scaling
+``htd_harq_xfer``        Prefill and write-back engines with their gearboxes
+``htd_harq_store``       Store macros and the arbiter between prefill reads and write-back writes
+``htd_harq_compress``    Group compressor, one pipeline stage
+``htd_harq_restore``     Group restorer, one pipeline stage
+``htd_harq_pkg``         Types, build parameters and the register map
+``htd_harq_top``         Top level, connects the units
+=======================  =================================================================================
 
 2 Stage Protocol
 ================
@@ -36,7 +42,7 @@ Each working buffer holds the three sub-block matrices of R x 32 combined values
 * A column run (``harq_run_t``) addresses up to sixteen consecutive rows of one column in one sub-block. Lane l is row ``row`` + l. The walk, the prefill and the write-back use it, one run per sub-block and cycle, and split a beat or a group that crosses a column end over more cycles.
 * A half row (``harq_half_t``) addresses columns 16h to 16h + 15 of one row. Lane l is column 16h + l. The output former uses it.
 
-Each bank is two two-port macros, a 512x8 for sub-block 0 and a 512x16 that holds sub-blocks 1 and 2 in its low and high byte at the same address. A client that reaches sub-blocks 1 and 2 of one bank in one cycle must therefore be at the same row there, which every column run of region 1 is, and assertions check it. The output former reads the first half rows of sub-blocks 1 and 2 early, during the first beats of section 0, so the shared macros cost no beat. A buffer at ``K_MAX`` = 6144 takes 16 of each macro, 196,608 macro bits for 148,224 values.
+Each bank is two two-port macros, a 512x8 for sub-block 0 and a 512x16 that holds sub-blocks 1 and 2 in its low and high byte at the same address. A client that reaches sub-blocks 1 and 2 of one bank in one cycle must therefore be at the same row there, which every column run of region 1 is, and assertions check it. The output former reads the first half rows of sub-blocks 1 and 2 early, during the first beats of section 0, so the shared macros cost no beat. A buffer at ``K_MAX`` = 6144 takes 16 of each macro, 196,608 macro bits for 18,528 values of 8 bits (148,224 bits).
 
 A read returns its data ``WBUF_RD_LAT`` (4) cycles after the request, rotated back to lane order, because the macro's clock-to-output of 6.4 ns at the slow corner leaves no room for the rotation in the same cycle. An accumulate request adds each lane's soft value to the stored value with saturation at 127 in magnitude and writes the whole word back, and its result is visible to a new request ``WBUF_ACC_LAT`` (4) cycles later. The pipeline forwards from its write stage and the two words written before it, and a read that meets a write of the same word in the same cycle takes the forwarded value. The buffer forwards an update that meets an earlier one to the same element in flight. The saturation flag of a request comes back ``WBUF_ACC_LAT`` cycles after it.
 
