@@ -19,7 +19,7 @@ Parameter                Default    Meaning
 =======================  =========  =================================================================
 ``K_MAX``                6144       Largest code block
 ``STORE_CAP``            1830192    Store capacity in soft values, a multiple of 16
-``STORE_COMPRESS_EN``    1          Compressed store (section 6.2); 0 stores every value exactly
+``STORE_COMPRESS_EN``    1          Compressed store (section 6.2), with 0 every value is stored exactly
 ``MANT_W``               4          Bits of a compressed value, sign and magnitude, 2 to 8
 ``WBUF_N``               2          Working buffers, 2 or 3
 =======================  =========  =================================================================

@@ -18,7 +18,7 @@ The parameters below are fixed at elaboration. The default build has both option
 Parameter          Default  Meaning
 =================  =======  =====================================================
 ``P_MAX``          16       SISOs and memory banks
-``L_MAX``          384      Largest segment length; ``K_MAX`` = ``P_MAX`` x ``L_MAX``
+``L_MAX``          384      Largest segment length, ``K_MAX`` = ``P_MAX`` x ``L_MAX``
 ``COMPRESS_EN``    1        State-metric compression present
 ``EARLY_STOP_EN``  1        CRC-24 check and early stop present
 =================  =======  =====================================================

@@ -547,7 +547,7 @@ H-5      ``test-harq-store-bits``                                        None
 7.4 Formal proofs
 -----------------
 
-SymbiYosys proves the HARQ properties at reduced sizes (``HTD_HARQ_K_MAX`` = 64 or 128, ``HTD_HARQ_STORE_CAP`` = 1024, ``WBUF_N`` = 2). The harnesses in ``dv/formal`` bind only to the ports of the units they hold, and every port on the other side is a free input that follows the stage protocol of the microarchitecture document. A prove task closes by property-directed reachability (``abc pdr``) or by k-induction (``smtbmc`` with Yices or Bitwuzla) and is unbounded. The k-induction tasks carry invariants of the harness over the state of the unit (the ``a_state_*``, ``a_window_*``, ``a_follow_*`` and ``a_inv_*`` assertions), which make their property inductive, and they run as concurrent assertions in ``test-harq-formal-sva`` like every other property. The hazard and status tasks run with the fairness assumptions of the job harness, under which a unit ends within 12 cycles of its start and the status FIFO stays full for at most 4 cycles. A bmc task checks its group from reset up to the depth given in the table, without those invariants. A cover task reaches every cover statement of its harness. The one task marked long, ``harq_job-bound``, fails and runs only in ``make formal-long``. Its bound of 73 cycles assumes that each job ahead costs one unit time, but a COMBINE job whose region overlaps the job before it waits for that job's write-back, and such a sequence takes up to 114 cycles.
+SymbiYosys proves the HARQ properties at reduced sizes (``HTD_HARQ_K_MAX`` = 64 or 128, ``HTD_HARQ_STORE_CAP`` = 1024, ``WBUF_N`` = 2). The harnesses in ``dv/formal`` bind only to the ports of the units they hold, and every port on the other side is a free input that follows the stage protocol of the microarchitecture document. A prove task closes by property-directed reachability (``abc pdr``) or by k-induction (``smtbmc`` with Yices or Bitwuzla) and is unbounded. The k-induction tasks carry invariants of the harness over the state of the unit (the ``a_state_*``, ``a_window_*``, ``a_follow_*`` and ``a_inv_*`` assertions), which make their property inductive, and they run as concurrent assertions in ``test-harq-formal-sva`` like every other property. The hazard and status tasks run with the fairness assumptions of the job harness, under which a unit ends within 12 cycles of its start and the status FIFO stays full for at most 4 cycles. A bmc task checks its group from reset up to the depth given in the table, without those invariants. A cover task reaches every cover statement of its harness. The one task marked long, ``harq_job-bound``, fails and runs only in ``make formal-long``. Its bound of 73 cycles assumes that each job ahead costs one unit time, but a COMBINE job whose region overlaps the job before it waits for that job's write-back, and such a sequence takes up to 114 cycles. The table lists every task.
 
 ==========================  =====  ===============================  ====  ===========================================================================================================
 Task                        K_MAX  Engine and depth                 Long  Content
