@@ -168,7 +168,7 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 - The proofs do not show that each SISO reaches the sub-bank that holds its position, which rests on the bit-exact simulations. The stage bounds of the job-completion proofs are safe rather than tight, the load proof takes well-framed streams only (framing faults rest on `top_framing`, `top_random` and `top_stress`), and the load, start and output proofs run the build with early stop only.
 - The CI run takes 25 minutes on 8 cores and would take several times as long on a 2-core machine.
 - The progress bound of the HARQ job controller (`harq_job-bound`, a status word within 73 cycles of its post) is wrong and fails: a COMBINE job whose region overlaps the job before it waits for that job's write-back, so a sequence of such jobs takes up to 114 cycles. It stays in `make formal-long`, outside CI, and no HARQ job-completion bound is proved. The hazard and status proofs close only under the harness's fairness assumptions (a unit ends within 12 cycles, the status FIFO stays full for at most 4).
-- The decoder testbench's reset driver holds `i_rst_n` low for one sampled edge fewer than it is asked for, so a reset of one cycle does nothing. Every test asks for two or more cycles, and `top_resetregs` asks for two to get a one-edge reset.
+- The reset driver of both testbenches, when it runs in a forked thread, holds `i_rst_n` low for one sampled edge fewer than it is asked for, because Verilator lands the clocking-block drive of the low level one edge late while the release lands on time. A reset of one cycle then does nothing. Every test asks for two or more cycles, and `top_resetregs` asks for two to get a one-edge reset. A drive outside the clocking block fixes the count, but the stream drivers, which poll the reset state at clock edges, then miss a one-edge reset, so the fix also needs them to cut a held beat on a reset counter.
 - The top-level HARQ tests never reach the second forwarding source of the accumulate pipeline (`c_forward_hist2` in `htd_harq_wbuf_acc`), which only `test-harq-wbuf` drives.
 - The HARQ specification does not say which abort case an abort in the exact cycle a write-back starts gets, nor the order of two status words that enter the FIFO in one cycle. The tests avoid the first and check only that neither word of the second is lost.
 - The HARQ block has no gate-level test or reset check from X, because `syn/gl.mk` takes the decoder's netlist only.
