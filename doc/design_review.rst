@@ -158,3 +158,33 @@ The HARQ soft-buffer manager was reviewed before its RTL was written, by a revie
      - ``test-harq-refusal`` (the held tag refused three times, then accepted once its job ends), the assertion ``a_tag_fresh`` in ``htd_harq_job`` in every test
 
 The reviewer found sound: k0 on a column start in both regions, k0 below N_cb for every rv when N_cb exceeds K_Pi, the one-compare NULL test, the output format against the decoder's input, the stage times, the ordering rule for a retransmission right behind its first transmission, and the framing rules.
+
+5 Findings of the layout runs
+=============================
+
+The layout runs of ``make pnr`` found the cases below. They were not found by a review, and each changed the design or is still open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - L-1
+     - A flat layout of two SISOs does not route, and the ``INDEX`` parameter of ``htd_siso`` made each SISO instance a different module, so the SISO could not be hardened once and placed as a macro.
+     - High
+     - The SISO takes its position on the port ``i_position``, tied at the top, so every instance is one module.
+     - ``test-siso`` (several positions), every ``test-top-*`` test, ``make pnr`` (one block placed twice)
+   * - L-2
+     - The flat run missed slow-corner setup by 0.001 ns on the path from ``i_rst_n`` through the APB access qualifier and address decode to ``o_pslverr``.
+     - Medium
+     - Reset is out of the access qualifier and the decode. It reaches ``o_pslverr`` only through the gates that hold post and abort commands out of the job controller in reset.
+     - ``test-top-reset``, ``test-top-resetregs``, ``test-regs``, the slack report of ``make pnr``
+   * - L-3
+     - The routed block's timing model asks for ``i_rst_n`` at a SISO's reset pin 7.03 ns before the clock at the slow corner, behind the 3.75 ns input delay of the port, and the top misses setup there by 0.115 ns.
+     - Medium
+     - None yet. Registering the SISO reset at the top would take the input delay off the path.
+     - ``make pnr`` (``syn/pnr_report.py`` fails on the top's slack)

@@ -316,11 +316,19 @@ module htd_fv_harq_regs
 
   logic post_answer_ok;
   logic arrival_ok;
+  logic tag_held;
+
+  // A valid post is also refused as full while a stage still holds the job
+  // with the tag it would take.
+  assign tag_held = (u_job.pre_valid_r && (u_job.pre_ctx_r.job.tag == next_tag))
+      || (u_job.acc_valid_r && (u_job.acc_ctx_r.job.tag == next_tag))
+      || (u_job.out_valid_r && (u_job.out_ctx_r.job.tag == next_tag))
+      || (u_job.wb_valid_r && (u_job.wb_ctx_r.job.tag == next_tag));
 
   assign post_answer_ok = !post_req || (htd_fv_harq_rules::desc_valid(
       shadow_r
-  ) ? ((queue_level == 3'(QUEUE_DEPTH)) ? (post_full && !post_accept) : (post_accept && !post_full))
-      && !post_invalid : (post_invalid && !post_accept && !post_full));
+  ) ? ((queue_level == 3'(QUEUE_DEPTH)) || tag_held ? (post_full && !post_accept) : (
+       post_accept && !post_full)) && !post_invalid : (post_invalid && !post_accept && !post_full));
   assign arrival_ok = !x_arrives
       || ((acc_ctx.job.desc == x_desc_r) && htd_fv_harq_rules::job_derived(
       acc_ctx.job

@@ -135,23 +135,20 @@ The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs: one-line R
 
 The decoder has about 600,000 cells at full size, well past what the OpenROAD flow routes in a few hours, so `make pnr` lays out `htd_top` at a reduced size, `HTD_P_MAX` = 2 and `HTD_L_MAX` = 64 (K up to 128), with the default options. That size keeps two SISOs with their neighbour link, the bank network, the ingest rows, the hard-decision ring and both macro types (four RM_IHPSG13_1P_256x48 and four RM_IHPSG13_2P_256x8). The layout is hierarchical, with the flow's `BLOCKS` mode. `htd_siso` is hardened once as a block (`syn/htd_siso/config.mk`, a 1320 x 1120 um die, all pins on the north edge, its own power grid of Metal1 rails and TopMetal1 stripes) and placed twice as a macro in `htd_top` (`syn/config.mk`, a 2760 x 2000 um die, macros placed by `syn/macro_place.tcl`, pins by `syn/io.tcl`, the power grid of `syn/pdn.tcl`). Every SISO instance is the same module, because its segment arrives on the port `i_position`. The top reads its file list without `htd_siso.sv`, so the block's timing model stands in for it. Both runs use the SDC of `make synth` (`syn/htd.sdc`) with the slow and fast corners. `syn/pnr_report.py` reads the reports of both runs and fails on a missing report, section or unparsed line, on an unrouted net, a router DRC violation, parasitics that were not extracted, a clock period other than 12.5 ns or negative slack. `make pnr` then runs `gl-sim` and `gl-xreset` on the routed top netlist with the routed block netlist under it (`doc/test_plan.rst`, section 6).
 
-`make pnr` has not passed, because the block run was stopped in its antenna repair and the top level was not laid out (see the known issues). The block routed without router violations. The table gives its figures, the top-level figures of a trial run against a block abstract taken after clock-tree synthesis, which went as far as global routing, and the gate-level checks on those interim netlists. Slack after global routing was taken with `syn/pnr_corners.tcl` on the flow's database with placement parasitics and propagated clocks.
+`make pnr` misses its timing criterion at the top level by 0.115 ns of setup slack at the slow corner and 0.057 ns of hold slack at the fast corner, so no release is declared (see the known issues). Both runs route every net without a router DRC violation, and the block meets setup and hold at both corners. `syn/pnr_report.py` read both runs and failed on the top's slack only. This was the second hierarchical attempt. The block's stages up to global routing came from the first attempt, whose sources and configuration are unchanged, and the block then ran from detailed routing to its abstract as `make pnr` runs it. To overlap the two runs, the top was started against the block's abstract taken after global routing rather than after the block had finished. Its floorplan, placement, clock tree and repairs saw that earlier timing model, and its final report read the routed block's model. The abstract LEF of the routed block is identical to the one the top was built against.
 
-| Figure | Measured | Target | Make target |
-|---|---|---|---|
-| Block: cells after synthesis, instances after global routing, utilisation | 45,762 cells, 50,372 instances, 47 % | | `make pnr` (block run) |
-| Block: setup and hold WNS after global routing, slow corner | +1.528 ns and +0.673 ns, TNS 0 | at least 0 | `syn/pnr_corners.tcl` on the block database |
-| Block: setup and hold WNS after global routing, fast corner | +5.826 ns and +0.198 ns, TNS 0 | at least 0 | `syn/pnr_corners.tcl` on the block database |
-| Block: router DRC violations after detailed routing (iterations 0 to 6) | 31,325, 17,006, 15,305, 822 (after iteration 3), 2, 2, 0 | 0 | `make pnr` (block run) |
-| Block: antenna repair after detailed routing | 28 antenna violations found and re-routed, later rounds each ending with 0 router violations and 1 antenna violation left when the run was stopped | 0 | `make pnr` (block run) |
-| Block: routed timing and the sign-off report of `syn/pnr_report.py` | not reached | at least 0 | `make pnr` |
-| Top trial: instances after global routing, utilisation outside the macros | 60,615, 45.3 % | | trial of `make pnr` (top only) |
-| Top trial: setup and hold WNS after global routing, slow and fast corner | +0.303 / +0.414 ns and +2.745 / +0.128 ns, TNS 0 | at least 0 | `syn/pnr_corners.tcl` on the trial database |
-| Top: routed nets, DRC and routed timing | not reached | every net, 0 | `make pnr` |
-| `top_gate` on the trial's top netlist after global routing with the block netlist after clock-tree synthesis, bit-exact against the model | pass, 39 checks, 0 failed | pass | `make gl-sim` |
-| Control outputs known after reset from X in Icarus, same netlists | 7 of 7 in every cycle checked, 26 checks, 0 failed | 7 of 7 | `make gl-xreset` |
+| Figure | Block `htd_siso` | Top `htd_top` | Target | Make target |
+|---|---|---|---|---|
+| Instances after finish (fill cells excluded), utilisation of the standard-cell area | 50,422, 47.0 % | 60,586 with 10 macros, 45.2 % outside the macros | | `make pnr` |
+| Routed nets | 50,387 of 50,387 | 60,721 of 60,721 | every net | `make pnr` |
+| Router DRC violations after detailed routing and antenna repair | 0 | 0 | 0 | `make pnr` |
+| Antenna violations left after five repair rounds | 1 net | 0 | | `make pnr` |
+| Setup WNS, slow and fast corner, extracted parasitics | +1.036 ns and +5.500 ns | -0.115 ns (TNS -0.205 ns) and +2.962 ns | at least 0 | `make pnr` |
+| Hold WNS, slow and fast corner, extracted parasitics | +0.573 ns and +0.092 ns | +0.046 ns and -0.057 ns (TNS -0.495 ns) | at least 0 | `make pnr` |
+| `top_gate` on the routed top netlist with the routed block netlist under it, bit-exact against the model | GLSIM | | pass | `make gl-sim` |
+| Control outputs known after reset from X in Icarus, same netlists | GLX | | 7 of 7 | `make gl-xreset` |
 
-The block run took 39 minutes from synthesis to the end of global routing and about 2 hours 30 minutes of detailed routing, on a machine whose other jobs held the load average at 17 to 23, so the router got only one to two and a half of the eight cores. Metal2 and Metal3 carry 1.68 of the block's 1.81 m of wire.
+The worst setup path runs from `i_rst_n` to the reset pin of a SISO block, whose routed timing model asks for the reset 7.03 ns before the clock at the slow corner, because the block's reset tree sits behind that pin. The top's hold repair had put four delay cells on that path against the block model after global routing, which asked for less, and the 3.75 ns input delay of the SDC comes on top. The worst hold path runs from an ingest row register to a data input of an LLR-buffer macro at the fast corner. The block took 2 hours 23 minutes from detailed routing through five antenna rounds and the top 1 hour 42 minutes, both on eight threads at once on an 8-core machine whose load average stayed between 13 and 20.
 
 The HARQ soft-buffer manager has not been laid out. Its store alone is 7.8 Mbit of SRAM macros at full size, so its layout would run at a reduced `STORE_CAP` and `K_MAX`.
 
@@ -159,8 +156,8 @@ The HARQ soft-buffer manager has not been laid out. Its store alone is 7.8 Mbit 
 
 Each line below is a failing check, a missed target, a feature not yet built or a weakness found, with its reason.
 
-- `make pnr` has not passed, so there is no release of the decoder yet. The two flat runs of earlier work missed (the first was stopped at the floorplan, 88 % full; the second left 71,628 violations after the first pass of detailed routing and -0.001 ns of setup slack at the slow corner on the path from `i_rst_n` through the APB access qualifier to `o_pslverr`). The hierarchical run routed the SISO block with no router violation after seven passes of detailed routing, which took two and a half hours on a machine shared with other builds. Its antenna repair then found 28 antenna violations and re-routed, and one antenna violation was left when the run was stopped to free the machine at the end of the session. The top level was not started. Routed top-level nets, DRC and routed timing, the sign-off of both runs by `syn/pnr_report.py` and the gate-level test of the routed netlists are still outstanding. The APB access qualifier no longer holds `i_rst_n`. Reset now reaches `o_pslverr` only through the two gates that hold a post or abort command out of the job controller in reset, and `o_prdata` not at all.
-- The synthesis timing figures of `make synth` and `make synth-harq` come from the full-size netlists before placement, with wire-load models and OpenROAD buffer trees on high-fanout nets, and show negative hold slack at the SRAM data inputs (decoder -0.70 ns slow and -0.41 ns fast, HARQ block -0.65 ns and -0.38 ns) because no hold repair runs there. In the reduced layout the flow's hold repair closed every hold path after global routing, with 4,637 delay and buffer cells, mostly on the input and reset paths, which start 0.2 ns after the clock edge at the port while the clock tree takes about 1.2 ns at the fast corner.
+- `make pnr` has not passed, so there is no release of the decoder yet. The second hierarchical attempt routed both runs without a router DRC violation, and the block met every slack, but the top missed by -0.115 ns of setup slack at the slow corner (`i_rst_n` to the reset pin of a SISO block) and -0.057 ns of hold slack at the fast corner (ingest row register to an LLR-buffer macro input). The top was placed and repaired against the block's timing model after global routing and only timed against the routed model at the end. Registering the SISO reset at the top would take the port's input delay off the block's reset tree, and a top run started after the block, as the flow runs it, repairs against the routed model. Neither was done. The two flat runs of earlier work also missed. One antenna violation is left in the block after five repair rounds.
+- The synthesis timing figures of `make synth` and `make synth-harq` come from the full-size netlists before placement, with wire-load models and OpenROAD buffer trees on high-fanout nets, and show negative hold slack at the SRAM data inputs (decoder -0.70 ns slow and -0.41 ns fast, HARQ block -0.65 ns and -0.38 ns) because no hold repair runs there. In the reduced layout the flow's hold repair works mostly on the input and reset paths, which start 0.2 ns after the clock edge at the port while the clock tree takes about 1.2 ns at the fast corner, and the routed top still misses hold by 0.057 ns there (first known issue).
 - The output runs one cycle slower per segment when L is not a multiple of 32, and the packer leaves two idle cycles between blocks. The one-word-per-cycle figure above holds for K = 6144.
 - Coverage misses the saturation arm of the 32-bit idle and decode counters in `htd_iter_ctrl`, which needs 2^32 cycles without a block start, the two arms of the `sat_v` function in `htd_siso`, which run but which Verilator 5.052 does not count inside a function, the arms of `htd_acs_r4` that a parameter rules out, and the cleared write mask of the two-port wrapper's behavioural model, which only the HARQ block uses and whose runs count only `rtl/htd_harq_*` (all listed in `doc/test_plan.rst`, section 4.4). The HARQ coverage misses 7 lines and 5 branches of `rtl/htd_harq_*`, which `build/cov-harq/annotate` lists after a run. Code excluded with Verilator's pragmas has no coverage point, so a run cannot show that an unreachable arm was taken.
 - With coefficients that form no permutation, a read and a write can meet on one a-priori word, and the read is dropped. The specification leaves those decisions unspecified, and the block still returns one status word and K bits.
