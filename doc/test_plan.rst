@@ -36,7 +36,7 @@ Test               Seed                         Content
 ``top_idlecount``  ``idle_cycle_counters``      ``STARVED_IDLE`` and ``DECODE_CYCLES`` over gaps of up to 70,000 cycles
 ``top_qppedge``    ``qpp_coefficient_edges``    QPP coefficients at the edges of their ranges, K = 40 to 6144 on 1 to 16 SISOs
 ``top_smoke``      ``smoke_build``              Short run for the reduced builds, with sizes that fit the array of the build
-``top_gate``       ``gate_level_pair``          K = 128 on two SISOs and K = 40 on one at the layout size, also on the routed netlist
+``top_gate``       ``gate_level_pair``          K = 128 on two SISOs and K = 40 on one at the layout size, also on the layout netlists
 ``top_ber``        ``ber_frames``               Error-rate sweep frames at K = 6144 on the compressed and uncompressed builds
 ``top_table``      ``lte_interleaver_table``    The 188 LTE interleaver sizes at ITER 1 and 2, posts of every K from 40 to 6144
 ``top_long``       ``long_sweep``               Longer random sweep with a tag wrap, in ``make coverage`` only
@@ -444,6 +444,8 @@ A concurrent property passes when its cover fired at least once, so that it was 
 ``gl-sim`` runs ``top_gate`` of the class testbench on the netlist, bit-exact against the reference model. Verilator cannot compile the cell library's Verilog models, so Yosys reads the standard-cell Liberty file with the cell functions, flattens the netlist into generic gates and drops the fill, decap, tap and antenna cells. The SRAM macros are simulated by models of their own in ``syn/gl``. Before the run, the flip-flops of the generic netlist are compared in Icarus with the cell models of the PDK over random clock, data and reset sequences, and the SRAM models with the PDK's behavioural macro models.
 
 ``gl-xreset`` simulates the netlist in Icarus with the PDK's cell models and ``-gno-specify``, started from unknown values with no initial statement. Reset is held low for several cycles with the clock running, an APB read, an input beat and output ready held active. During reset, ``o_llr_tready``, ``o_hd_tvalid``, ``o_pready`` and ``o_irq`` must be 0. After reset, ``o_llr_tready``, ``o_hd_tvalid``, ``o_hd_tlast``, ``o_hd_tuser``, ``o_pready``, ``o_pslverr`` and ``o_irq`` must each be 0 or 1 in every cycle checked, and a read of ``ID`` must return its value. The check lists every output with its value and fails on any X or Z.
+
+On the netlists of the second hierarchical run (README, section Layout), ``gl-sim`` passed with 39 checks and no failure, after the flip-flop comparison (60,001 comparisons, no mismatch) and the SRAM model comparison (100,000 comparisons, no mismatch). ``gl-xreset`` passed with 26 checks, every control output 0 or 1 in every cycle checked. Those netlists miss the timing criterion of ``make pnr`` at the top level, so the checks stand for function only.
 
 7 HARQ Soft-Buffer Manager
 ==========================

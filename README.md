@@ -145,8 +145,8 @@ The decoder has about 600,000 cells at full size, well past what the OpenROAD fl
 | Antenna violations left after five repair rounds | 1 net | 0 | | `make pnr` |
 | Setup WNS, slow and fast corner, extracted parasitics | +1.036 ns and +5.500 ns | -0.115 ns (TNS -0.205 ns) and +2.962 ns | at least 0 | `make pnr` |
 | Hold WNS, slow and fast corner, extracted parasitics | +0.573 ns and +0.092 ns | +0.046 ns and -0.057 ns (TNS -0.495 ns) | at least 0 | `make pnr` |
-| `top_gate` on the routed top netlist with the routed block netlist under it, bit-exact against the model | GLSIM | | pass | `make gl-sim` |
-| Control outputs known after reset from X in Icarus, same netlists | GLX | | 7 of 7 | `make gl-xreset` |
+| `top_gate` on the routed top netlist with the routed block netlist under it, bit-exact against the model | pass, 39 checks, 0 failed | | pass | `make gl-sim` |
+| Control outputs known after reset from X in Icarus, same netlists | 7 of 7 in every cycle checked, 26 checks, 0 failed | | 7 of 7 | `make gl-xreset` |
 
 The worst setup path runs from `i_rst_n` to the reset pin of a SISO block, whose routed timing model asks for the reset 7.03 ns before the clock at the slow corner, because the block's reset tree sits behind that pin. The top's hold repair had put four delay cells on that path against the block model after global routing, which asked for less, and the 3.75 ns input delay of the SDC comes on top. The worst hold path runs from an ingest row register to a data input of an LLR-buffer macro at the fast corner. The block took 2 hours 23 minutes from detailed routing through five antenna rounds and the top 1 hour 42 minutes, both on eight threads at once on an 8-core machine whose load average stayed between 13 and 20.
 
