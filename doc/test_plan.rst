@@ -445,7 +445,7 @@ A concurrent property passes when its cover fired at least once, so that it was 
 
 ``gl-xreset`` simulates the netlist in Icarus with the PDK's cell models and ``-gno-specify``, started from unknown values with no initial statement. Reset is held low for several cycles with the clock running, an APB read, an input beat and output ready held active. During reset, ``o_llr_tready``, ``o_hd_tvalid``, ``o_pready`` and ``o_irq`` must be 0. After reset, ``o_llr_tready``, ``o_hd_tvalid``, ``o_hd_tlast``, ``o_hd_tuser``, ``o_pready``, ``o_pslverr`` and ``o_irq`` must each be 0 or 1 in every cycle checked, and a read of ``ID`` must return its value. The check lists every output with its value and fails on any X or Z.
 
-On the netlists of the second hierarchical run (README, section Layout), ``gl-sim`` passed with 39 checks and no failure, after the flip-flop comparison (60,001 comparisons, no mismatch) and the SRAM model comparison (100,000 comparisons, no mismatch). ``gl-xreset`` passed with 26 checks, every control output 0 or 1 in every cycle checked. Those netlists miss the timing criterion of ``make pnr`` at the top level, so the checks stand for function only.
+On the netlists of the second hierarchical run of ``make pnr``, ``gl-sim`` passed with 39 checks and no failure, after the flip-flop comparison (60,001 comparisons, no mismatch) and the SRAM model comparison (100,000 comparisons, no mismatch). ``gl-xreset`` passed with 26 checks, every control output 0 or 1 in every cycle checked. Those netlists miss the timing criterion of ``make pnr`` at the top level, so the checks stand for function only.
 
 7 HARQ Soft-Buffer Manager
 ==========================
