@@ -169,6 +169,7 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 - The top-level HARQ tests never reach the second forwarding source of the accumulate pipeline (`c_forward_hist2` in `htd_harq_wbuf_acc`), which only `test-harq-wbuf` drives.
 - The HARQ specification does not say which abort case an abort in the exact cycle a write-back starts gets, nor the order of two status words that enter the FIFO in one cycle. The tests avoid the first and check only that neither word of the second is lost.
 - The HARQ block has no gate-level test or reset check from X, because `syn/gl.mk` takes the decoder's netlist only.
+- No test compiles the HARQ register header `include/htd_harq_regs.h` or compares it with the package, as `test-regs` does for the decoder's header. It was compared by hand with `doc/harq_interface.rst` and `htd_harq_pkg`.
 - The layered LDPC decoder for NR base graphs, which the requirements name as the user's next need after the HARQ block, is not built.
 - The HARQ mutant rows were written to the table before their runs but committed after them, together with the change of M59's test and the removal of M62.
 - The error-rate gap of `make ber-harq` (0.087 dB against 0.1 dB) rests on 12 to 41 block errors near each crossing, so it is uncertain by about 0.02 dB.
