@@ -72,7 +72,7 @@ The test command is
 make -j$(nproc) lint test elab
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the four decoder builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1) and the four HARQ builds (default, `STORE_COMPRESS_EN` = 0, `WBUF_N` = 3, `MANT_W` = 8). `make test` runs the unit and top-level tests of both blocks and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs the Debian packages it uses, checks that Verilator, slang, Yosys, SymbiYosys, Yices, Bitwuzla and Verible are on PATH and that `$PDK_ROOT` holds the IHP SG13G2 kit, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`. `make synth`, `make synth-harq`, `make pnr`, `make ber`, `make ber-quick` and `make ber-harq` run outside CI. A full `.ci/run` from a fresh clone with an empty HOME took 25 minutes (1523 s) on an 8-core machine with no other job running: about 7 minutes for lint, test and elab, 14 for coverage and formal, and 4 for the mutants.
+`make lint` runs Verilator `-Wall` and slang on the four decoder builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1) and the four HARQ builds (default, `STORE_COMPRESS_EN` = 0, `WBUF_N` = 3, `MANT_W` = 8). `make test` runs the unit and top-level tests of both blocks and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs the Debian packages it uses, checks that Verilator, slang, Yosys, SymbiYosys, Yices, Bitwuzla and Verible are on PATH and that `$PDK_ROOT` holds the IHP SG13G2 kit, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`. `make synth`, `make synth-harq`, `make pnr`, `make ber`, `make ber-quick` and `make ber-harq` run outside CI. The last full `.ci/run` from a fresh clone with an empty HOME passed in 43 minutes on an 8-core machine that was also running a layout on eight threads, with 75 of 75 test targets, 45 of 45 proof tasks and 60 of 60 mutant rows. An earlier run on the idle machine, before 16 port tests and 7 proof tasks joined, took 25 minutes.
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its built-in slang front end, SymbiYosys with Yices, Verible, lcov, Icarus Verilog 13, the OpenROAD flow scripts and g++. The IHP SG13G2 kit is read from `$PDK_ROOT` and nothing of it is copied into the repository.
 
@@ -163,7 +163,7 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 - With coefficients that form no permutation, a read and a write can meet on one a-priori word, and the read is dropped. The specification leaves those decisions unspecified, and the block still returns one status word and K bits.
 - The metric bound program finds no input that spreads a metric vector beyond 251, so no run applies a shift of 2 and one bit of every compressed word goes unused.
 - The proofs do not show that each SISO reaches the sub-bank that holds its position, which rests on the bit-exact simulations. The stage bounds of the job-completion proofs are safe rather than tight, the load proof takes well-framed streams only (framing faults rest on `top_framing`, `top_random` and `top_stress`), and the load, start and output proofs run the build with early stop only.
-- The CI run takes 25 minutes on 8 cores and would take several times as long on a 2-core machine.
+- The last CI run took 43 minutes on 8 cores shared with a layout run, over the half-hour aim. It has not been timed on an idle machine since the new port tests and proofs joined it, and it would take several times as long on a 2-core machine.
 - The progress bound of the HARQ job controller (`harq_job-bound`, a status word within 73 cycles of its post) is wrong and fails: a COMBINE job whose region overlaps the job before it waits for that job's write-back, so a sequence of such jobs takes up to 114 cycles. It stays in `make formal-long`, outside CI, and no HARQ job-completion bound is proved. The hazard and status proofs close only under the harness's fairness assumptions (a unit ends within 12 cycles, the status FIFO stays full for at most 4).
 - The reset driver of both testbenches, when it runs in a forked thread, holds `i_rst_n` low for one sampled edge fewer than it is asked for, because Verilator lands the clocking-block drive of the low level one edge late while the release lands on time. A reset of one cycle then does nothing. Every test asks for two or more cycles, and `top_resetregs` asks for two to get a one-edge reset. A drive outside the clocking block fixes the count, but the stream drivers, which poll the reset state at clock edges, then miss a one-edge reset, so the fix also needs them to cut a held beat on a reset counter.
 - The top-level HARQ tests never reach the second forwarding source of the accumulate pipeline (`c_forward_hist2` in `htd_harq_wbuf_acc`), which only `test-harq-wbuf` drives.
