@@ -188,3 +188,8 @@ The layout runs of ``make pnr`` found the cases below. They were not found by a 
      - Medium
      - None yet. Registering the SISO reset at the top would take the input delay off the path.
      - ``make pnr`` (``syn/pnr_report.py`` fails on the top's slack)
+   * - L-4
+     - The top's hold repair after global routing leaves +0.201 ns at the fast corner on its estimates, but with extracted parasitics the path from an ingest row register to a data input of an LLR-buffer macro misses hold by 0.057 to 0.061 ns.
+     - Medium
+     - None yet. A larger hold margin or a hold repair after detailed routing would cover it.
+     - ``make pnr`` (``syn/pnr_report.py`` fails on the top's slack)

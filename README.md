@@ -135,7 +135,7 @@ The mutant table `dv/mutants/mutants.tsv` holds deliberate test bugs: one-line R
 
 The decoder has about 600,000 cells at full size, well past what the OpenROAD flow routes in a few hours, so `make pnr` lays out `htd_top` at a reduced size, `HTD_P_MAX` = 2 and `HTD_L_MAX` = 64 (K up to 128), with the default options. That size keeps two SISOs with their neighbour link, the bank network, the ingest rows, the hard-decision ring and both macro types (four RM_IHPSG13_1P_256x48 and four RM_IHPSG13_2P_256x8). The layout is hierarchical, with the flow's `BLOCKS` mode. `htd_siso` is hardened once as a block (`syn/htd_siso/config.mk`, a 1320 x 1120 um die, all pins on the north edge, its own power grid of Metal1 rails and TopMetal1 stripes) and placed twice as a macro in `htd_top` (`syn/config.mk`, a 2760 x 2000 um die, macros placed by `syn/macro_place.tcl`, pins by `syn/io.tcl`, the power grid of `syn/pdn.tcl`). Every SISO instance is the same module, because its segment arrives on the port `i_position`. The top reads its file list without `htd_siso.sv`, so the block's timing model stands in for it. Both runs use the SDC of `make synth` (`syn/htd.sdc`) with the slow and fast corners. `syn/pnr_report.py` reads the reports of both runs and fails on a missing report, section or unparsed line, on an unrouted net, a router DRC violation, parasitics that were not extracted, a clock period other than 12.5 ns or negative slack. `make pnr` then runs `gl-sim` and `gl-xreset` on the routed top netlist with the routed block netlist under it (`doc/test_plan.rst`, section 6).
 
-`make pnr` misses its timing criterion at the top level by 0.115 ns of setup slack at the slow corner and 0.057 ns of hold slack at the fast corner, so no release is declared (see the known issues). Both runs route every net without a router DRC violation, and the block meets setup and hold at both corners. `syn/pnr_report.py` read both runs and failed on the top's slack only. This was the second hierarchical attempt. The block's stages up to global routing came from the first attempt, whose sources and configuration are unchanged, and the block then ran from detailed routing to its abstract as `make pnr` runs it. To overlap the two runs, the top was started against the block's abstract taken after global routing rather than after the block had finished. Its floorplan, placement, clock tree and repairs saw that earlier timing model, and its final report read the routed block's model. The abstract LEF of the routed block is identical to the one the top was built against.
+`make pnr` misses its timing criterion at the top level by 0.115 ns of setup slack at the slow corner and 0.057 ns of hold slack at the fast corner, so no release is declared (see the known issues). Both runs route every net without a router DRC violation, and the block meets setup and hold at both corners. `syn/pnr_report.py` read both runs and failed on the top's slack only. This was the second hierarchical attempt. The block's stages up to global routing came from the first attempt, whose sources and configuration are unchanged, and the block then ran from detailed routing to its abstract as `make pnr` runs it. To overlap the two runs, the top was started against the block's abstract taken after global routing rather than after the block had finished. Its floorplan, placement, clock tree and repairs saw that earlier timing model, and its final report read the routed block's model. The abstract LEF of the routed block is identical to the one the top was built against. A second top run then started again from the top's clock tree, with global routing, repair and detailed routing against the routed block's model. It met setup (+0.019 ns at the slow corner) but still missed hold at the fast corner by 0.061 ns (TNS -0.450 ns) on the same kind of path, an ingest row register to an LLR-buffer macro input, with every net routed, no router DRC violation and no antenna violation. The table gives the first top run, on whose netlists the gate-level checks ran.
 
 | Figure | Block `htd_siso` | Top `htd_top` | Target | Make target |
 |---|---|---|---|---|
@@ -156,7 +156,7 @@ The HARQ soft-buffer manager has not been laid out. Its store alone is 7.8 Mbit 
 
 Each line below is a failing check, a missed target, a feature not yet built or a weakness found, with its reason.
 
-- `make pnr` has not passed, so there is no release of the decoder yet. The second hierarchical attempt routed both runs without a router DRC violation, and the block met every slack, but the top missed by -0.115 ns of setup slack at the slow corner (`i_rst_n` to the reset pin of a SISO block) and -0.057 ns of hold slack at the fast corner (ingest row register to an LLR-buffer macro input). The top was placed and repaired against the block's timing model after global routing and only timed against the routed model at the end. Registering the SISO reset at the top would take the port's input delay off the block's reset tree, and a top run started after the block, as the flow runs it, repairs against the routed model. Neither was done. The two flat runs of earlier work also missed. One antenna violation is left in the block after five repair rounds.
+- `make pnr` has not passed, so there is no release of the decoder yet. The second hierarchical attempt routed both runs without a router DRC violation, and the block met every slack, but the top missed by -0.115 ns of setup slack at the slow corner (`i_rst_n` to the reset pin of a SISO block) and -0.057 ns of hold slack at the fast corner (ingest row register to an LLR-buffer macro input). The top was placed and repaired against the block's timing model after global routing and only timed against the routed model at the end. A second top run from the clock tree against the routed model met setup (+0.019 ns) but missed hold at the fast corner by 0.061 ns, because the hold repair after global routing, which saw +0.201 ns on its estimates, does not hold up with extracted parasitics at the SRAM data inputs. Registering the SISO reset at the top would take the port's input delay off the block's reset tree, and a larger hold margin, or hold repair after detailed routing, would cover the macro inputs. Neither was done. The two flat runs of earlier work also missed. One antenna violation is left in the block after five repair rounds.
 - The synthesis timing figures of `make synth` and `make synth-harq` come from the full-size netlists before placement, with wire-load models and OpenROAD buffer trees on high-fanout nets, and show negative hold slack at the SRAM data inputs (decoder -0.70 ns slow and -0.41 ns fast, HARQ block -0.65 ns and -0.38 ns) because no hold repair runs there. In the reduced layout the flow's hold repair works mostly on the input and reset paths, which start 0.2 ns after the clock edge at the port while the clock tree takes about 1.2 ns at the fast corner, and the routed top still misses hold by 0.057 ns there (first known issue).
 - The output runs one cycle slower per segment when L is not a multiple of 32, and the packer leaves two idle cycles between blocks. The one-word-per-cycle figure above holds for K = 6144.
 - Coverage misses the saturation arm of the 32-bit idle and decode counters in `htd_iter_ctrl`, which needs 2^32 cycles without a block start, the two arms of the `sat_v` function in `htd_siso`, which run but which Verilator 5.052 does not count inside a function, the arms of `htd_acs_r4` that a parameter rules out, and the cleared write mask of the two-port wrapper's behavioural model, which only the HARQ block uses and whose runs count only `rtl/htd_harq_*` (all listed in `doc/test_plan.rst`, section 4.4). The HARQ coverage misses 7 lines and 5 branches of `rtl/htd_harq_*`, which `build/cov-harq/annotate` lists after a run. Code excluded with Verilator's pragmas has no coverage point, so a run cannot show that an unreachable arm was taken.
