@@ -146,9 +146,9 @@ Writes change only the shadow descriptor. A posted descriptor is copied whole in
 
 The table lists the registers. Access RW is read-write, RO read-only, WO write-only (reads return zero) and W1C write 1 to clear.
 
-=======  ==================  ======  ==========  ===================================================
+=======  ==================  ======  ==========  =======================================================================
 Offset   Name                Access  Reset       Description
-=======  ==================  ======  ==========  ===================================================
+=======  ==================  ======  ==========  =======================================================================
 0x000    ``ID``              RO      0x48540100  Block identifier and version
 0x004    ``BUILD``           RO      build       Build parameters
 0x010    ``DESC_K``          RW      0           K in bits 12:0
@@ -165,11 +165,11 @@ Offset   Name                Access  Reset       Description
 0x03C    ``IRQ_STATUS``      W1C     0           Interrupt causes
 0x040    ``LAST_STATUS``     RO      0           Last status word sent
 0x044    ``BLOCK_COUNT``     RO      0           Status words sent, wraps at 2^32
-0x048    ``CYCLE_COUNT``     RO      0           Clock cycles since reset, wraps at 2^32
+0x048    ``CYCLE_COUNT``     RO      0           Clock cycles since reset, 0 in the first cycle after it, wraps at 2^32
 0x04C    ``SWITCH_IDLE``     RO      0           Switch cycles before the latest block start
 0x050    ``STARVED_IDLE``    RO      0           Starved cycles before the latest block start
-0x054    ``DECODE_CYCLES``   RO      0           Decode cycles of the latest finished block
-=======  ==================  ======  ==========  ===================================================
+0x054    ``DECODE_CYCLES``   RO      0           Cycles in decode (section 5.4) of the latest finished block
+=======  ==================  ======  ==========  =======================================================================
 
 The fields of the registers with more than one field are given below.
 
@@ -204,6 +204,10 @@ Register and bits       Field    Meaning
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` is set together with its enable.
 
+``ERROR.FRAMING`` and ``ERROR.DISCARD`` are set by the second clock edge after the transfer of the beat that shows the fault. In a block that begins with a first beat held under rule 3 of section 3.3, they are set no later than the transfer of its status word.
+
+At K = 6144 back to back, ``DECODE_CYCLES`` equals the block period and overlaps the ``SWITCH_IDLE`` cycles of the next block.
+
 5.3 Posting a job
 -----------------
 
@@ -217,17 +221,19 @@ A write to ``POST`` with GO set validates the shadow descriptor and, if it is va
 
 The engine does not check that f1 and f2 form a permutation polynomial. A descriptor whose coefficients do not decodes on time to unspecified hard decisions and returns one status word. Its TAG, K and FRAMING fields are defined, while HALVES, CAUSE and the CRC fields then depend on the unspecified decisions.
 
-The queue level counts the entries not yet taken by ingest, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle. Ingest takes up to two jobs ahead of their input (the block loading and the one after it), so up to six jobs can be accepted before the first input beat arrives.
+The queue level counts the entries not yet taken by ingest, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle. Ingest takes up to two jobs ahead of their input (the block loading and the one after it), so up to six jobs can be accepted before the first input beat arrives. The cycle in which ingest takes a job is free, from the cycle after the input of the job two ahead of it is complete to the transfer of the job's own first beat (a first beat held under rule 3 of section 3.3 can be transferred earlier).
 
 5.4 Aborting a job
 ------------------
 
-A write to ``ABORT`` with GO set names a job by its tag. A job is in decode from the cycle after it leaves the loaded state (its LLRs are in the buffer and its hard-decision space is allocated) until the cycle its last half-iteration ends. If the named job is in decode in the access cycle, the abort is accepted. Otherwise nothing changes and ``ERROR.MISSED`` is set. Aborts of queued, loading, loaded (waiting to enter decode), finished and unknown tags are all missed. A job counts as loading from the cycle ingest takes it from the queue, which can be before its first beat arrives.
+A write to ``ABORT`` with GO set names a job by its tag. A job is in decode from the cycle after it leaves the loaded state (its LLRs are in the buffer and its hard-decision space is allocated) until the cycle its last half-iteration ends. A loaded job waiting behind another leaves the loaded state in the cycle the job before it ends its last half-iteration (one cycle later when that job was aborted in that cycle), and not before its hard-decision space is free. If the named job is in decode in the access cycle, the abort is accepted. Otherwise nothing changes and ``ERROR.MISSED`` is set. Aborts of queued, loading, loaded (waiting to enter decode), finished and unknown tags are all missed. A job counts as loading from the cycle ingest takes it from the queue, which can be before its first beat arrives.
 
 An accepted abort lets the half-iteration in progress complete and starts no further one. Half-iteration 1 always runs to completion, so an aborted job delivers at least one half-iteration. The job ends with CAUSE = 2 unless early stop applies after the same half-iteration, which takes precedence. Its output is the hard decisions of its last completed half-iteration, and its K bits and status word are delivered as usual. An abort never affects another job, and the job after it starts with no state left by the aborted one.
 
 5.5 Same-cycle events
 ---------------------
+
+``BLOCK_COUNT``, ``LAST_STATUS`` and ``IRQ_STATUS.DONE`` change at the clock edge that ends the cycle in which a status word is transferred. An APB access sets its ``ERROR`` and ``IRQ_STATUS.ERROR`` bits at the clock edge that ends its access cycle.
 
 Where a register access meets an internal update in the same cycle, the outcome is as follows.
 
@@ -346,13 +352,13 @@ The polynomial is g(x) = x^24 + sum over j of POLY[j] x^j for j = 0 to 23 (CRC-2
 9 Reset
 =======
 
-Reset empties the descriptor queue and every block in flight, whose status is never sent, and clears every register of section 5 except the shadow descriptor, which also returns to zero. ``NEXT_TAG`` returns to 0. While ``i_rst_n`` is low, ``o_llr_tready``, ``o_hd_tvalid``, ``o_pready`` and ``o_irq`` are low, so no port accepts or offers a transfer. An APB access or input beat in the first cycle after ``i_rst_n`` rises is served normally. After reset the first job discards input beats until a first beat (section 3.3), so the remainder of a block cut by reset is never decoded.
+Reset empties the descriptor queue and every block in flight, whose status is never sent, and clears every register of section 5 except the shadow descriptor, which also returns to zero. ``NEXT_TAG`` returns to 0. While ``i_rst_n`` is low, ``o_llr_tready``, ``o_hd_tvalid``, ``o_pready`` and ``o_irq`` are low, so no port accepts or offers a transfer. An APB access or input beat in the first cycle after ``i_rst_n`` rises is served normally, and so is an APB access whose setup phase falls in the last reset cycle. After reset the first job discards input beats until a first beat (section 3.3), so the remainder of a block cut by reset is never decoded.
 
 10 Performance
 ==============
 
 The targets below are measured at the top level by ``make test``.
 
-* At K = 6144 and six iterations without early stop, back to back, at least 150 Mb/s at 80 MHz, so at most 3277 cycles per block.
-* At most 40 switch cycles at a block start. A SISO idle cycle is one in which no SISO performs a forward or backward step. The idle cycles between the last step of one job and the first step of the next count as switch cycles while the next job is loaded and as starved cycles while it is still loading or not yet posted. ``SWITCH_IDLE`` and ``STARVED_IDLE`` report the counts for the latest block start.
-* The output stream can carry one word per cycle when ``i_hd_tready`` stays high.
+* At K = 6144 and six iterations without early stop, back to back, at least 150 Mb/s at 80 MHz, so at most 3276 cycles per block.
+* At most 40 switch cycles at a block start. A SISO idle cycle is one in which no SISO performs a forward or backward step. The idle cycles between the last step of one job and the first step of the next count as switch cycles while the next job is loaded and as starved cycles while it is still loading or not yet posted. ``SWITCH_IDLE`` and ``STARVED_IDLE`` report the counts for the latest block start. For the first block after reset, which has no job before it, the idle cycles are counted from reset.
+* With ``i_hd_tready`` held high, the output stream carries one word per cycle within a segment when L is a multiple of 32 and takes one cycle more per segment when it is not. It leaves two idle cycles between blocks.
