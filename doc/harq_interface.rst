@@ -198,9 +198,9 @@ Writes change only the shadow descriptor. A posted descriptor is copied whole in
 
 The table lists the registers. Access RW is read-write, RO read-only, WO write-only (reads return zero), W1C write 1 to clear and RC read-only with a pop on read.
 
-=======  ==================  ======  ==========  ===================================================
+=======  ==================  ======  ==========  =======================================================================
 Offset   Name                Access  Reset       Description
-=======  ==================  ======  ==========  ===================================================
+=======  ==================  ======  ==========  =======================================================================
 0x000    ``ID``              RO      0x48510100  Block identifier and version
 0x004    ``BUILD``           RO      build       Build parameters
 0x008    ``STORE_GROUPS``    RO      build       ``STORE_CAP`` / 16 in bits 16:0
@@ -219,8 +219,8 @@ Offset   Name                Access  Reset       Description
 0x040    ``STATUS``          RC      0           Oldest status word, popped by the read
 0x044    ``STATUS_LEVEL``    RO      0           Status words waiting, bits 3:0
 0x048    ``JOB_COUNT``       RO      0           Status words entered into the status FIFO, wraps at 2^32
-0x04C    ``CYCLE_COUNT``     RO      0           Clock cycles since reset, wraps at 2^32
-=======  ==================  ======  ==========  ===================================================
+0x04C    ``CYCLE_COUNT``     RO      0           Clock cycles since reset, 0 in the first cycle after it, wraps at 2^32
+=======  ==================  ======  ==========  =======================================================================
 
 The fields of the registers with more than one field are given below.
 
@@ -257,6 +257,8 @@ Register and bits       Field      Meaning
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` is set together with its enable.
 
+``ERROR.FRAMING`` and ``ERROR.DISCARD`` are set by the second clock edge after the transfer of the beat that shows the fault. For a job that begins with a first beat held under rule 3 of section 3.3, they are set no later than the cycle its status word enters the status FIFO.
+
 7.3 Posting a job
 -----------------
 
@@ -272,7 +274,7 @@ A write to ``POST`` with GO set validates the shadow descriptor and, if it is va
 
 These bounds leave at least 44 non-NULL positions below N_cb. The standard's K0_COL = 2 ceil(N_cb / (8R)) rv + 2 is always even, so every k0 of the standard is accepted, and it is below N_cb for every rv when N_cb is above K_Pi.
 
-The queue level counts the entries not yet taken by the prefill stage, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle. A post is also refused as full while the job that holds the tag ``NEXT_TAG`` has not ended. This can happen only after the tags wrap, when a job held in output or write-back has been passed by 255 later jobs that ended before it (section 7.5). The post is accepted with that tag once the job has ended.
+The queue level counts the entries not yet taken by the prefill stage, and a post is refused as full when the level is four in the access cycle, even if an entry leaves in that cycle. A post is also refused as full while the job that holds the tag ``NEXT_TAG`` has not ended. This can happen only after the tags wrap, when a job held in output or write-back has been passed by 255 later jobs that ended before it (section 7.5). The post is accepted with that tag once the job has ended. The prefill and accumulate stages each hold one job ahead of its input, in every mode and build, so up to six jobs can be accepted before the first input beat arrives. The cycle in which the prefill stage takes a job is free, from the cycle after the input of the job two ahead of it is complete to the transfer of the job's own first beat (a first beat held under rule 3 of section 3.3 can be transferred earlier).
 
 7.4 Aborting a job
 ------------------
@@ -343,6 +345,8 @@ Bits    Field        Meaning
 7.6 Same-cycle events
 ---------------------
 
+An APB access sets its ``ERROR`` and ``IRQ_STATUS.ERROR`` bits at the clock edge that ends its access cycle.
+
 Where a register access meets an internal update in the same cycle, the outcome is as follows.
 
 * A W1C write to ``ERROR`` or ``IRQ_STATUS`` in the cycle an event sets the same bit leaves the bit set.
@@ -353,14 +357,14 @@ Where a register access meets an internal update in the same cycle, the outcome 
 8 Reset
 =======
 
-Reset empties the descriptor queue, every stage and the status FIFO, and clears every register of section 7 except the shadow descriptor, which also returns to zero. ``NEXT_TAG`` returns to 0. Jobs in flight are lost without a status word. The working buffers and the store are not reset. While ``i_rst_n`` is low, ``o_soft_tready``, ``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, so no port accepts or offers a transfer. An APB access or input beat in the first cycle after ``i_rst_n`` rises is served normally. After reset the first job discards input beats until a first beat (section 3.3).
+Reset empties the descriptor queue, every stage and the status FIFO, and clears every register of section 7 except the shadow descriptor, which also returns to zero. ``NEXT_TAG`` returns to 0. Jobs in flight are lost without a status word. The working buffers and the store are not reset. While ``i_rst_n`` is low, ``o_soft_tready``, ``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, so no port accepts or offers a transfer. An APB access or input beat in the first cycle after ``i_rst_n`` rises is served normally, and so is an APB access whose setup phase falls in the last reset cycle. After reset the first job discards input beats until a first beat (section 3.3).
 
 9 Performance
 =============
 
 The figures below are targets of the implementation, measured at the top level by ``make test``. None of them changes a value at the ports.
 
-* The input stream takes one beat per cycle within a column, plus one cycle for each column end that a beat crosses.
+* While a job is in the accumulate stage, the input stream takes one beat per cycle within a column, plus one cycle for each column end that a beat crosses. A wrap at N_cb counts as a column end.
 * The output stream sends one beat per cycle within a block while ``i_llr_tready`` stays high.
-* At K = 6144, E = 6912, N_cb = 18528, mode COMBINE with STORE = 1, back to back without backpressure, a code block takes at most 2796 cycles.
-* With the output stream free, the first beat of a block is presented at most 40 cycles after the job's last input beat is transferred.
+* At K = 6144, E = 6912, N_cb = 18528, mode COMBINE with STORE = 1, back to back without backpressure, the sustained block period, tail beat to tail beat, is at most 2796 cycles once the pipeline is full.
+* When every earlier block has been sent, ``i_llr_tready`` is high and the status FIFO has at least four free entries, the first beat of a block is presented at most 40 cycles after the job's last input beat is transferred. The figure does not apply when that beat is a first beat held under rule 3 of section 3.3, because such a beat can be transferred before the job is posted or prefilled.
