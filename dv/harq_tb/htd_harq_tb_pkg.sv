@@ -126,6 +126,7 @@ package htd_harq_tb_pkg;
   localparam int IRQ_ERROR = 1;
 
   localparam int QUEUE_DEPTH = 4;
+  localparam int STAGES_BEFORE_INPUT = 2;
   localparam int STATUS_DEPTH = 8;
 
   // ===========================================================================

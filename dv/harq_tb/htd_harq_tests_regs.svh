@@ -510,10 +510,11 @@ class htd_harq_test_regs extends htd_harq_test;
   // A post in the cycle an entry leaves the full queue
   // ===========================================================================
 
-  // Every buffer holds a job and four entries wait, all for input. The first
-  // job's one beat is transferred at edge X, so its block, its end and the
-  // entry that then leaves the queue follow at fixed distances from X. The
-  // access runs with its access phase at X + offset, offset 2 or more.
+  // Prefill and accumulate hold a job each and four entries wait, all for
+  // input, whatever the number of working buffers. The first job's one beat
+  // is transferred at edge X, so its block, its end and the entry that then
+  // leaves the queue follow at fixed distances from X. The access runs with
+  // its access phase at X + offset, offset 2 or more.
   task queue_trial(input int offset, input bit is_post, output bit [31:0] data,
                    output bit accepted);
     htd_harq_job        held       [$];
@@ -524,7 +525,7 @@ class htd_harq_test_regs extends htd_harq_test;
     longint             cycle;
     env.soft_driver.external    = 1'b1;
     env.llr_monitor.force_ready = 1;
-    for (int i = 0; i < build_wbuf_n + QUEUE_DEPTH; i++) begin
+    for (int i = 0; i < STAGES_BEFORE_INPUT + QUEUE_DEPTH; i++) begin
       job = env.fixed_job(40, 0, 8, 96, 0, MODE_NEW, 1'b0, 0, 0);
       env.prepare(job);
       env.post(job, accepted);
