@@ -4,7 +4,9 @@
 
 class htd_test_perf extends htd_test;
 
-  localparam int CYCLES_TARGET = 3277;
+  localparam int CYCLES_TARGET = 3276;
+  localparam real RATE_TARGET = 150.0;
+  localparam real WORDS_TARGET = 1.0;
   localparam int SWITCH_TARGET = 40;
   localparam int CLOCK_MHZ = 80;
 
@@ -16,10 +18,8 @@ class htd_test_perf extends htd_test;
 
   function void figure(string what, real value, string unit, bit met, string target);
     $display("PERF %-62s %10.2f %-6s target %s", what, value, unit, target);
-    if (!met) begin
-      $display("TARGET MISSED: %s = %.2f %s, target %s", what, value, unit, target);
-      missed_targets++;
-    end
+    if (!met) missed_targets++;
+    check(met, $sformatf("%s of %.2f %s misses its target of %s", what, value, unit, target));
   endfunction
 
   function htd_job big_block();
@@ -40,6 +40,7 @@ class htd_test_perf extends htd_test;
     foreach (jobs[i]) env.submit_job(jobs[i]);
     env.wait_idle();
     env.read_reg(REG_SWITCH_IDLE, switch_idle, err);
+    check(!err, "read of SWITCH_IDLE took an error");
     env.read_reg(REG_STARVED_IDLE, starved_idle, err);
   endtask
 
@@ -69,6 +70,7 @@ class htd_test_perf extends htd_test;
     bit            err;
     longint        period;
     longint        worst;
+    real           throughput;
     real           rate;
     real           worst_rate;
 
@@ -95,20 +97,22 @@ class htd_test_perf extends htd_test;
       $display("PERF block period %0d to %0d: %0d cycles", i - 1, i, period);
       if (period > worst) worst = period;
     end
+    check(worst > 0, "no block period was measured");
     figure("K=6144 six iterations: cycles per block (steady state)", real'(worst), "cycles",
            worst <= longint'(CYCLES_TARGET), $sformatf("<= %0d", CYCLES_TARGET));
-    figure("K=6144 six iterations: throughput at 80 MHz", 6144.0 * CLOCK_MHZ / real'(worst), "Mb/s",
-           worst <= longint'(CYCLES_TARGET), ">= 150");
+    throughput = 6144.0 * CLOCK_MHZ / real'(worst);
+    figure("K=6144 six iterations: throughput at 80 MHz", throughput, "Mb/s",
+           throughput >= RATE_TARGET, $sformatf(">= %.2f", RATE_TARGET));
 
     // one word per cycle with tready held high
-    worst_rate = 1.0;
+    worst_rate = 0.0;
     foreach (jobs[i]) begin
       rate = real'(block_words(6144) + 1) /
           real'(jobs[i].status_cycle - jobs[i].first_word_cycle + 1);
-      if (rate < worst_rate) worst_rate = rate;
+      if (i == 0 || rate < worst_rate) worst_rate = rate;
     end
-    figure("output words per cycle without backpressure", worst_rate, "w/cyc", worst_rate >= 1.0,
-           "1.00");
+    figure("output words per cycle without backpressure", worst_rate, "w/cyc",
+           worst_rate >= WORDS_TARGET, $sformatf(">= %.2f", WORDS_TARGET));
 
     // ---------------------------------------------------------------------------
     // Block-switch sequences

@@ -1613,7 +1613,7 @@ module tb_dec_core #(
     $display("  %0d cycles per block (%0d Mb/s at 80 MHz), half-iteration gap %0d idle cycles,",
              block_period, 6144 * 80 / block_period, max_gap_idle);
     $display("  job switch %0d idle cycles", job_gap_idle);
-    check(block_period <= 3277, $sformatf("%0d cycles per K = 6144 block", block_period));
+    check(block_period <= 3276, $sformatf("%0d cycles per K = 6144 block", block_period));
     check(job_gap_idle <= 40, $sformatf("job switch of %0d idle cycles", job_gap_idle));
   endtask
 
