@@ -62,7 +62,7 @@ The table lists the findings of the first review.
      - That entry is double-buffered by iteration parity, and every boundary read returns the previous iteration of the same decoder (specification section 7.4).
      - ``top_siso`` and ``test-siso`` (segments of one and of several windows)
    * - DR-9
-     - Rows of 48 or 32 bits make a K = 6144 load take up to 3690 cycles, beyond the 3277-cycle budget.
+     - Rows of 48 or 32 bits make a K = 6144 load take up to 3690 cycles, beyond the 3276-cycle budget.
      - Medium
      - Rows are 96 bits (16 positions) from two 256x48 macros per bank, with decode reads first.
      - ``test-ingest`` (K = 6144 loads in 1541 cycles with decode reads), ``top_perf``

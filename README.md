@@ -31,7 +31,7 @@ Firmware posts job descriptors over APB4, channel LLRs arrive on an AXI4-Stream 
 - Dynamic state-metric compression (rotation, width evaluation, adaptive shift to 8 bits) in front of every window and boundary memory.
 - CRC-24 early stop, and a CRC check of the delivered bits in the status word.
 - Four-entry descriptor queue, per-stage job contexts, abort by job tag, framing checks with a first-beat marker.
-- A descriptor with another K, SISO count or iteration limit takes effect at the next block boundary, 25 idle SISO cycles after the previous block (`test-top-perf`, `test-top-b2b`). Register writes during a block change only the shadow descriptor (`test-top-shadow`, the proofs `regs-es1` and `regs-es0`).
+- A descriptor with another K, SISO count or iteration limit takes effect at the next block boundary (`test-top-b2b`), 25 switch cycles after the previous block (`test-top-perf`). Register writes during a block change only the shadow descriptor (`test-top-shadow`, the proofs `regs-es1` and `regs-es0`).
 - Build options `COMPRESS_EN` and `EARLY_STOP_EN`.
 
 The interface is specified in `doc/interface.rst`, the microarchitecture is described in `doc/architecture.rst`, and the design review of both blocks is kept in `doc/design_review.rst`. The register map for software is `include/htd_regs.h`.
@@ -90,7 +90,7 @@ The tables list the measured figures against the requirements' targets, with the
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Cycles per block, K = 6144, six iterations, back to back, no early stop | 2796 | at most 3277 | `make test` (`test-top-perf`) |
+| Cycles per block, K = 6144, six iterations, back to back, no early stop | 2796 | at most 3276 | `make test` (`test-top-perf`) |
 | Throughput at 80 MHz, same case | 175.8 Mb/s | at least 150 Mb/s | `make test` (`test-top-perf`) |
 | Switch cycles at each block start of 6144, 1024, 6144 and 6144, 40 (CRC stop after one half-iteration), 48 and 6144, 40, 6144 | 25 | at most 40 | `make test` (`test-top-perf`) |
 | Starved cycles in the same sequences | 0 | reported | `make test` (`test-top-perf`) |
@@ -113,8 +113,8 @@ The tables list the measured figures against the requirements' targets, with the
 |---|---|---|---|
 | Input rate, K = 6144, E = 6912, cycles per beat | 1.031, every beat within one cycle plus one for each column end it crosses | one beat a cycle within a column, plus one cycle for each column end | `make test` (`test-harq-perf`) |
 | Output rate within a block, cycles per beat | 1.000 (3 ceil(K/16) + 1 beats) | 1 | `make test` (`test-harq-perf`) |
-| Cycles per code block, K = 6144, E = 6912, N_cb = 18,528, COMBINE with write-back, back to back | 2452 | at most 2796 | `make test` (`test-harq-perf`) |
-| Latency from last input beat to first output beat, output stream free | 18 cycles | at most 40 | `make test` (`test-harq-perf`) |
+| Sustained cycles per code block once the pipeline is full, K = 6144, E = 6912, N_cb = 18,528, COMBINE with write-back, back to back | 2452 | at most 2796 | `make test` (`test-harq-perf`) |
+| Latency from last input beat to first output beat, `WBUF_N` = 2, earlier blocks sent, `i_llr_tready` high | 18 cycles | at most 40 | `make test` (`test-harq-perf`) |
 | Store macro bits, compressed / uncompressed build | 7,798,784 / 14,680,064 = 53.1 % | at most 55 % | `make test` (`test-harq-store-bits`) |
 | Working-buffer macro bits, two buffers | 393,216 (64 two-port macros) | | `make test` (`test-harq-store-bits`) |
 | 1 % BLER after rv 0 and rv 2, K = 6144, E = 9216 each, COMBINE, decoder model at six iterations: compressed and uncompressed store | -2.075 dB and -2.162 dB Eb/N0 per transmission, 0.087 dB apart | within 0.1 dB | `make ber-harq` |
@@ -168,7 +168,6 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 
 - `make pnr` has not passed, so there is no release of the decoder yet. The second hierarchical attempt missed at the top level by -0.115 ns of setup slack at the slow corner and -0.057 ns of hold slack at the fast corner, and left one antenna violation in the block. With the registered SISO reset, the hold repair at the SRAM inputs and the jumper-first antenna repair, the block now meets every criterion of the layout (section Layout), but the top's run of this revision had not finished when the revision was last updated, so no top-level figure and no gate-level result on the new netlists exists.
 - The synthesis timing figures of `make synth` and `make synth-harq` come from the full-size netlists before placement, with wire-load models and OpenROAD buffer trees on high-fanout nets, and show negative hold slack at the SRAM data inputs (decoder -0.70 ns slow and -0.41 ns fast, HARQ block -0.65 ns and -0.38 ns) because no hold repair runs there. In the reduced layout the flow's hold repair works mostly on the input and reset paths, which start 0.2 ns after the clock edge at the port while the clock tree takes about 1.2 ns at the fast corner, and the routed top still misses hold by 0.057 ns there (first known issue).
-- The output runs one cycle slower per segment when L is not a multiple of 32, and the packer leaves two idle cycles between blocks. The one-word-per-cycle figure above holds for K = 6144.
 - Coverage misses the saturation arm of the 32-bit idle and decode counters in `htd_iter_ctrl`, which needs 2^32 cycles without a block start, the two arms of the `sat_v` function in `htd_siso`, which run but which Verilator 5.052 does not count inside a function, the arms of `htd_acs_r4` that a parameter rules out, and the cleared write mask of the two-port wrapper's behavioural model, which only the HARQ block uses and whose runs count only `rtl/htd_harq_*` (all listed in `doc/test_plan.rst`, section 4.4). The HARQ coverage misses 7 lines and 5 branches of `rtl/htd_harq_*`, which `build/cov-harq/annotate` lists after a run. Code excluded with Verilator's pragmas has no coverage point, so a run cannot show that an unreachable arm was taken.
 - With coefficients that form no permutation, a read and a write can meet on one a-priori word, and the read is dropped. The specification leaves those decisions unspecified, and the block still returns one status word and K bits.
 - The metric bound program finds no input that spreads a metric vector beyond 251, so no run applies a shift of 2 and one bit of every compressed word goes unused.
@@ -181,6 +180,7 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 - The error-rate gap of `make ber-harq` (0.087 dB against 0.1 dB) rests on 12 to 41 block errors near each crossing, so it is uncertain by about 0.02 dB.
 - `o_soft_tready` of the HARQ block depends on `i_soft_tuser` through two or three gates, because a discarded or cut beat is taken at once while a placed beat waits for the walk. The path fits the port budgets of `syn/htd.sdc`.
 - The HARQ store's read path has been timed only before placement. Across the 28 mm2 macro field of the full store a further register stage may be needed, which the prefill queue depth allows.
+- With `WBUF_N` = 3 the HARQ block's 40-cycle latency does not hold for a job behind one whose write-back waits for another job's write-back. A one-beat K = 40 job behind a K = 6144 job and a K = 40 job, both with write-back, presented its first output beat 1189 cycles after its input beat, because its output waits until the middle job's write-back starts. The specification gives the figure for `WBUF_N` = 2 only, and `test-harq-perf` measures the default build.
 - A NEW job's prefill writes zeros at one group per cycle, the pace of a COMBINE prefill. No target needs it faster.
 - The HARQ block has no finished layout, so `make pnr-harq` has not passed, and its gate-level checks have run on the synthesized netlist only. The second attempt had not finished global routing when this revision was last updated, and a probe global route of its placement still overflowed (1,278 after 20 of 30 rounds) in the gap between the two middle macro rows, which a next floorplan should widen to about 100 um. Its standard cells sit at 36.6 % utilisation, below the 40 to 50 % aimed for.
 - The sixteen SISOs take about 8.4 mm2 of the estimated die, more than all SRAM macros, mostly in flip-flop state-metric and pipeline storage.
