@@ -367,4 +367,4 @@ The figures below are targets of the implementation, measured at the top level b
 * While a job is in the accumulate stage, the input stream takes one beat per cycle within a column, plus one cycle for each column end that a beat crosses. A wrap at N_cb counts as a column end.
 * The output stream sends one beat per cycle within a block while ``i_llr_tready`` stays high.
 * At K = 6144, E = 6912, N_cb = 18528, mode COMBINE with STORE = 1, back to back without backpressure, the sustained block period, tail beat to tail beat, is at most 2796 cycles once the pipeline is full.
-* With ``WBUF_N`` = 2, when every earlier block has been sent, ``i_llr_tready`` is high and the status FIFO has at least four free entries, the first beat of a block is presented at most 40 cycles after the job's last input beat is transferred. The figure does not apply when that beat is a first beat held under rule 3 of section 3.3, because such a beat can be transferred before the job is posted or prefilled. With ``WBUF_N`` = 3 it holds only while no earlier job waits to start its write-back behind the write-back of another job, because the block then waits until that write-back starts.
+* With ``WBUF_N`` = 2, when every earlier block has been sent, ``i_llr_tready`` is high and the status FIFO has at least four free entries, the first beat of a block is presented at most 40 cycles after the job's last input beat is transferred. The figure does not apply when that beat is a first beat held under rule 3 of section 3.3, because such a beat can be transferred before the job is posted or prefilled.

@@ -114,7 +114,7 @@ The tables list the measured figures against the requirements' targets, with the
 | Input rate, K = 6144, E = 6912, cycles per beat | 1.031, every beat within one cycle plus one for each column end it crosses | one beat a cycle within a column, plus one cycle for each column end | `make test` (`test-harq-perf`) |
 | Output rate within a block, cycles per beat | 1.000 (3 ceil(K/16) + 1 beats) | 1 | `make test` (`test-harq-perf`) |
 | Sustained cycles per code block once the pipeline is full, K = 6144, E = 6912, N_cb = 18,528, COMBINE with write-back, back to back | 2452 | at most 2796 | `make test` (`test-harq-perf`) |
-| Latency from last input beat to first output beat, `WBUF_N` = 2, earlier blocks sent, `i_llr_tready` high | 18 cycles | at most 40 | `make test` (`test-harq-perf`) |
+| Latency from last input beat to first output beat, `WBUF_N` = 2, earlier blocks sent, `i_llr_tready` high, four free status FIFO entries | 18 cycles | at most 40 | `make test` (`test-harq-perf`) |
 | Store macro bits, compressed / uncompressed build | 7,798,784 / 14,680,064 = 53.1 % | at most 55 % | `make test` (`test-harq-store-bits`) |
 | Working-buffer macro bits, two buffers | 393,216 (64 two-port macros) | | `make test` (`test-harq-store-bits`) |
 | 1 % BLER after rv 0 and rv 2, K = 6144, E = 9216 each, COMBINE, decoder model at six iterations: compressed and uncompressed store | -2.075 dB and -2.162 dB Eb/N0 per transmission, 0.087 dB apart | within 0.1 dB | `make ber-harq` |
