@@ -24,7 +24,7 @@ Test               Seed                         Content
 ``top_regs``       ``register_map``             Reset values, access types, post rules, queue full, W1C, interrupt, counters
 ``top_abort``      ``abort_by_tag``             Aborts across half-iterations, at the end of decode and of unknown tags
 ``top_reset``      ``reset_mid_traffic``        Resets of 1 to 7 cycles in each stage, first-cycle access and beat, posts in cycles 1 to 4
-``top_perf``       ``throughput_6144``          Throughput at K = 6144, switch cycles of the design review sequences, output rate
+``top_perf``       ``throughput_6144``          Throughput at K = 6144, switch cycles of the design review sequences, output cycles per block and between blocks
 ``top_random``     ``random_mix``               Constrained-random mix with faults, aborts, invalid posts and a reset
 ``top_stress``     ``short_block_stress``       Short blocks with many faults, aborts, invalid posts and three resets
 ``top_queuerace``  ``queue_pop_race``           A post in the cycle a queue entry leaves, against a read of ``QUEUE`` in that cycle

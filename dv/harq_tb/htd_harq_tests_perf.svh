@@ -132,14 +132,17 @@ class htd_harq_test_perf extends htd_harq_test;
     run_jobs(jobs);
     for (int i = 1; i < SUSTAINED_JOBS; i++)
       info($sformatf(
-           "sustained block %0d starts %0d cycles after block %0d",
+           "sustained block %0d ends %0d cycles after block %0d",
            i,
-           jobs[i].present_cycle - jobs[i-1].present_cycle,
+           jobs[i].last_out_cycle - jobs[i-1].last_out_cycle,
            i - 1
            ));
-    // the first blocks fill the pipeline, so the rate is taken after them
-    per_block = real'(jobs[SUSTAINED_JOBS-1].present_cycle - jobs[SUSTAINED_FROM].present_cycle) /
-                real'(SUSTAINED_JOBS - 1 - SUSTAINED_FROM);
+
+    // the first blocks fill the pipeline, so every period after them counts
+    per_block = 0.0;
+    for (int i = SUSTAINED_FROM + 1; i < SUSTAINED_JOBS; i++)
+      if (real'(jobs[i].last_out_cycle - jobs[i-1].last_out_cycle) > per_block)
+        per_block = real'(jobs[i].last_out_cycle - jobs[i-1].last_out_cycle);
     measure("sustained_cycles_per_block", per_block, SUSTAINED_LIMIT, "cycles");
   endtask
 endclass

@@ -9,6 +9,8 @@ class htd_test_perf extends htd_test;
   localparam real WORDS_TARGET = 1.0;
   localparam int SWITCH_TARGET = 40;
   localparam int CLOCK_MHZ = 80;
+  localparam int WINDOW_LENGTH = 32;
+  localparam int BLOCK_GAP = 2;
 
   int unsigned missed_targets = 0;
 
@@ -42,13 +44,14 @@ class htd_test_perf extends htd_test;
     env.read_reg(REG_SWITCH_IDLE, switch_idle, err);
     check(!err, "read of SWITCH_IDLE took an error");
     env.read_reg(REG_STARVED_IDLE, starved_idle, err);
+    check(!err, "read of STARVED_IDLE took an error");
   endtask
 
   task sequence_figures(string name, int sizes[$], bit crc_stop[$]);
     htd_job        jobs         [$];
     bit     [31:0] switch_idle;
     bit     [31:0] starved_idle;
-    for (int last = 1; last < sizes.size(); last++) begin
+    for (int last = 0; last < sizes.size(); last++) begin
       jobs.delete();
       for (int i = 0; i <= last; i++) begin
         if (crc_stop[i]) jobs.push_back(crc_stop_block(sizes[i]));
@@ -60,6 +63,58 @@ class htd_test_perf extends htd_test;
              "<= %0d", SWITCH_TARGET));
       $display("PERF %-62s %10d cycles (reported, no target)",
                $sformatf("%s: STARVED_IDLE at start of block %0d", name, last), starved_idle);
+    end
+  endtask
+
+  // cycles from first data word to status word of a lone block, against
+  // N + 1 (L a multiple of 32) or N + 2 with N the windows of the block
+  task output_span_figures(int sizes[$]);
+    htd_job job;
+    longint span;
+    int     sisos;
+    int     length;
+    int     windows;
+    int     limit;
+    foreach (sizes[i]) begin
+      env.reset_dut(4);
+      set_traffic(0, 1000);
+      job = env.fixed_job(sizes[i], 1, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 100);
+      env.submit_job(job);
+      env.wait_idle();
+      sisos   = siso_count(sizes[i]);
+      length  = sizes[i] / sisos;
+      windows = sisos * ceil_div(length, WINDOW_LENGTH);
+      limit   = windows + ((length % WINDOW_LENGTH == 0) ? 1 : 2);
+      span    = job.status_cycle - job.first_word_cycle + 1;
+      if (length % WINDOW_LENGTH == 0)
+        figure($sformatf("K=%0d (P=%0d, L=%0d): output cycles for %0d words", sizes[i], sisos,
+                         length, block_words(sizes[i]) + 1), real'(span), "cycles",
+               span == longint'(limit), $sformatf("= %0d", limit));
+      else
+        figure($sformatf("K=%0d (P=%0d, L=%0d): output cycles for %0d words", sizes[i], sisos,
+                         length, block_words(sizes[i]) + 1), real'(span), "cycles",
+               span <= longint'(limit), $sformatf("<= %0d", limit));
+    end
+  endtask
+
+  // idle cycles between blocks whose decisions wait for the output, with
+  // i_hd_tready held low for far longer than the blocks take to decode
+  task output_gap_figures(int sizes[$], int hold);
+    htd_job jobs[$];
+    longint gap;
+    env.reset_dut(4);
+    set_traffic(0, 0);
+    foreach (sizes[i]) jobs.push_back(env.fixed_job(sizes[i], 1, 11, 1'b0, POLY_CRC24A, CHAN_AWGN,
+                                                     100));
+    foreach (jobs[i]) env.submit_job(jobs[i]);
+    env.sys.wait_cycles(hold);
+    env.hd_monitor.ready_permille = 1000;
+    env.wait_idle();
+    for (int i = 1; i < jobs.size(); i++) begin
+      gap = jobs[i].first_word_cycle - jobs[i-1].status_cycle - 1;
+      figure($sformatf("idle cycles between the status word of K=%0d and the next block",
+                       sizes[i-1]), real'(gap), "cycles", gap == longint'(BLOCK_GAP), $sformatf(
+             "= %0d", BLOCK_GAP));
     end
   endtask
 
@@ -121,6 +176,13 @@ class htd_test_perf extends htd_test;
     sequence_figures("6144,1024,6144", '{6144, 1024, 6144}, '{1'b0, 1'b0, 1'b0});
     sequence_figures("6144,40(CRC stop),48", '{6144, 40, 48}, '{1'b0, 1'b1, 1'b0});
     sequence_figures("6144,40(CRC stop),6144", '{6144, 40, 6144}, '{1'b0, 1'b1, 1'b0});
+
+    // ---------------------------------------------------------------------------
+    // Output cycles per block and between blocks
+    // ---------------------------------------------------------------------------
+
+    output_span_figures('{40, 64, 104, 200, 512, 1008, 1056, 1528, 2048, 4160, 6112});
+    output_gap_figures('{1008, 40, 1008, 136}, 6000);
 
     $display("PERF %0d target(s) missed", missed_targets);
   endtask
