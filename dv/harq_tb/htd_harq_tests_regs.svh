@@ -535,7 +535,7 @@ class htd_harq_test_regs extends htd_harq_test;
     end
     env.sys.wait_cycles(200);
     env.read_reg(REG_QUEUE, level, err);
-    check(level == QUEUE_DEPTH, $sformatf("queue level %0d with prefill and accumulate taken", level));
+    check(level == QUEUE_DEPTH, $sformatf("queue level %0d with two stages taken", level));
 
     job = env.fixed_job(40, 0, 8, 96, 0, MODE_NEW, 1'b0, 0, 0);
     env.prepare(job);

@@ -75,46 +75,46 @@ class htd_test_perf extends htd_test;
     int     length;
     int     windows;
     int     limit;
+    int     words;
+    string  what;
     foreach (sizes[i]) begin
       env.reset_dut(4);
       set_traffic(0, 1000);
       job = env.fixed_job(sizes[i], 1, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 100);
       env.submit_job(job);
       env.wait_idle();
-      sisos   = siso_count(sizes[i]);
-      length  = sizes[i] / sisos;
+      sisos = siso_count(sizes[i]);
+      length = sizes[i] / sisos;
       windows = sisos * ceil_div(length, WINDOW_LENGTH);
-      limit   = windows + ((length % WINDOW_LENGTH == 0) ? 1 : 2);
-      span    = job.status_cycle - job.first_word_cycle + 1;
+      limit = windows + ((length % WINDOW_LENGTH == 0) ? 1 : 2);
+      span = job.status_cycle - job.first_word_cycle + 1;
+      words = block_words(sizes[i]) + 1;
+      what = $sformatf("K=%0d (P=%0d, L=%0d): output cycles for %0d words", sizes[i], sisos, length,
+                       words);
       if (length % WINDOW_LENGTH == 0)
-        figure($sformatf("K=%0d (P=%0d, L=%0d): output cycles for %0d words", sizes[i], sisos,
-                         length, block_words(sizes[i]) + 1), real'(span), "cycles",
-               span == longint'(limit), $sformatf("= %0d", limit));
-      else
-        figure($sformatf("K=%0d (P=%0d, L=%0d): output cycles for %0d words", sizes[i], sisos,
-                         length, block_words(sizes[i]) + 1), real'(span), "cycles",
-               span <= longint'(limit), $sformatf("<= %0d", limit));
+        figure(what, real'(span), "cycles", span == longint'(limit), $sformatf("= %0d", limit));
+      else figure(what, real'(span), "cycles", span <= longint'(limit), $sformatf("<= %0d", limit));
     end
   endtask
 
   // idle cycles between blocks whose decisions wait for the output, with
   // i_hd_tready held low for far longer than the blocks take to decode
   task output_gap_figures(int sizes[$], int hold);
-    htd_job jobs[$];
+    htd_job jobs [$];
     longint gap;
+    string  what;
     env.reset_dut(4);
     set_traffic(0, 0);
-    foreach (sizes[i]) jobs.push_back(env.fixed_job(sizes[i], 1, 11, 1'b0, POLY_CRC24A, CHAN_AWGN,
-                                                     100));
+    foreach (sizes[i])
+      jobs.push_back(env.fixed_job(sizes[i], 1, 11, 1'b0, POLY_CRC24A, CHAN_AWGN, 100));
     foreach (jobs[i]) env.submit_job(jobs[i]);
     env.sys.wait_cycles(hold);
     env.hd_monitor.ready_permille = 1000;
     env.wait_idle();
     for (int i = 1; i < jobs.size(); i++) begin
-      gap = jobs[i].first_word_cycle - jobs[i-1].status_cycle - 1;
-      figure($sformatf("idle cycles between the status word of K=%0d and the next block",
-                       sizes[i-1]), real'(gap), "cycles", gap == longint'(BLOCK_GAP), $sformatf(
-             "= %0d", BLOCK_GAP));
+      gap  = jobs[i].first_word_cycle - jobs[i-1].status_cycle - 1;
+      what = $sformatf("idle cycles after the status word of K=%0d", sizes[i-1]);
+      figure(what, real'(gap), "cycles", gap == longint'(BLOCK_GAP), $sformatf("= %0d", BLOCK_GAP));
     end
   endtask
 

@@ -95,6 +95,7 @@ The tables list the measured figures against the requirements' targets, with the
 | Switch cycles at each block start of 6144, 1024, 6144 and 6144, 40 (CRC stop after one half-iteration), 48 and 6144, 40, 6144 | 25 | at most 40 | `make test` (`test-top-perf`) |
 | Starved cycles in the same sequences | 0 | reported | `make test` (`test-top-perf`) |
 | Output words per cycle, K = 6144, no backpressure | 1.00 | 1 | `make test` (`test-top-perf`) |
+| Output cycles for the data and status words of one block, eleven K from 40 to 6112, no backpressure, with N the windows of the block | N + 1 where L is a multiple of 32, N + 1 or N + 2 otherwise, 2 idle cycles between blocks | N + 1, at most N + 2, 2 | `make test` (`test-top-perf`) |
 | K = 6144 load time with decode reads taking two of every eight cycles | 1541 cycles | at most 1600 | `make test` (`test-ingest`) |
 | State-metric memory bits, compressed / uncompressed build | 40,832 / 56,320 = 72.5 % | at most 78 % | `make test` (`test-sm-bits`) |
 | 1 % FER point, K = 6144, six iterations, compressed build | 0.842 dB | | `make ber` |
