@@ -181,6 +181,7 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 - The error-rate gap of `make ber-harq` (0.087 dB against 0.1 dB) rests on 12 to 41 block errors near each crossing, so it is uncertain by about 0.02 dB.
 - `o_soft_tready` of the HARQ block depends on `i_soft_tuser` through two or three gates, because a discarded or cut beat is taken at once while a placed beat waits for the walk. The path fits the port budgets of `syn/htd.sdc`.
 - The HARQ store's read path has been timed only before placement. Across the 28 mm2 macro field of the full store a further register stage may be needed, which the prefill queue depth allows.
+- The exact cycles that both specifications give for register updates after a status word or an APB access, for `ERROR.FRAMING` and `ERROR.DISCARD`, for `CYCLE_COUNT` in the first cycle after reset, for an access whose setup phase falls in the last reset cycle, for the decode start of a waiting decoder job and for `DECODE_CYCLES` were measured at the ports by directed probes that are not part of `make test`. The committed tests check most of them only to within one or two cycles (`test-top-samecycle` pins the decoder's `ERROR.DISCARD` exactly).
 - With `WBUF_N` = 3 the HARQ block's 40-cycle latency does not hold for a job behind one whose write-back waits for another job's write-back. A one-beat K = 40 job behind a K = 6144 job and a K = 40 job, both with write-back, presented its first output beat 1189 cycles after its input beat, because its output waits until the middle job's write-back starts. The specification gives the figure for `WBUF_N` = 2 only, and `test-harq-perf` measures the default build.
 - A NEW job's prefill writes zeros at one group per cycle, the pace of a COMBINE prefill. No target needs it faster.
 - The HARQ block has no finished layout, so `make pnr-harq` has not passed, and its gate-level checks have run on the synthesized netlist only. The second attempt had not finished global routing when this revision was last updated, and a probe global route of its placement still overflowed (1,278 after 20 of 30 rounds) in the gap between the two middle macro rows, which a next floorplan should widen to about 100 um. Its standard cells sit at 36.6 % utilisation, below the 40 to 50 % aimed for.
