@@ -72,7 +72,7 @@ The test command is
 make -j$(nproc) lint test elab
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the four decoder builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1) and the four HARQ builds (default, `STORE_COMPRESS_EN` = 0, `WBUF_N` = 3, `MANT_W` = 8). `make test` runs the unit and top-level tests of both blocks and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs the Debian packages it uses, checks that Verilator, slang, Yosys, SymbiYosys, Yices, Bitwuzla and Verible are on PATH and that `$PDK_ROOT` holds the IHP SG13G2 kit, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`, all with as many jobs as `nproc` gives. The default top-level testbench of each block is built once with coverage and shared by all its tests, so `make coverage` takes the data of the passed test runs and builds nothing again. The longest tests and proofs start first. `make synth`, `make synth-harq`, `make pnr`, `make pnr-harq`, `make ber`, `make ber-quick` and `make ber-harq` run outside CI. The last full `.ci/run` that finished, before the shared test builds, passed in 43 minutes on an 8-core machine that was also running a layout, with 75 of 75 test targets, 45 of 45 proof tasks and 60 of 60 mutant rows. A run restricted to two cores is described in the known issues.
+`make lint` runs Verilator `-Wall` and slang on the four decoder builds (`COMPRESS_EN` and `EARLY_STOP_EN` each 0 or 1) and the four HARQ builds (default, `STORE_COMPRESS_EN` = 0, `WBUF_N` = 3, `MANT_W` = 8). `make test` runs the unit and top-level tests of both blocks and ends with a line `N passed, N failed`. `make elab` has Yosys read each build and fails on any latch, combinational loop, undriven or multiply driven net. `.ci/run` installs the Debian packages it uses, checks that Verilator, slang, Yosys, SymbiYosys, Yices, Bitwuzla and Verible are on PATH and that `$PDK_ROOT` holds the IHP SG13G2 kit, runs this command, and then runs the sign-off checks `make coverage formal` and `make mutants`, all with as many jobs as `nproc` gives. The default top-level testbench of each block is built once with coverage and shared by all its tests, so `make coverage` takes the data of the passed test runs and builds nothing again. The longest tests and proofs start first. `make synth`, `make synth-harq`, `make pnr`, `make pnr-harq`, `make ber`, `make ber-quick` and `make ber-harq` run outside CI. A full `.ci/run` from a fresh clone with an empty HOME, restricted to two cores with `taskset -c 6,7` while other builds used the remaining six, passed in 86 minutes (26 for `make lint test elab`, 29 for `make coverage formal` and 31 for `make mutants`), inside the CI limit of 120 minutes. That run was of the revision before the latest test and documentation changes, whose only added run time is the output figures of `test-top-perf`. The latest revision passed a full `.ci/run` from a fresh clone with an empty HOME in 31 minutes on six cores (`taskset -c 0-5`) beside it, with 80 of 80 test targets, 47 of 47 proof tasks and 60 of 60 mutant rows. No run has been timed on eight idle cores.
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its built-in slang front end, SymbiYosys with Yices, Verible, lcov, Icarus Verilog 13, the OpenROAD flow scripts and g++. The Verilator builds compile through ccache where it is installed, with the cache in `build/ccache`, so a clean build starts with an empty cache. The IHP SG13G2 kit is read from `$PDK_ROOT` and nothing of it is copied into the repository.
 
@@ -173,7 +173,6 @@ Each line below is a failing check, a missed target, a feature not yet built or 
 - With coefficients that form no permutation, a read and a write can meet on one a-priori word, and the read is dropped. The specification leaves those decisions unspecified, and the block still returns one status word and K bits.
 - The metric bound program finds no input that spreads a metric vector beyond 251, so no run applies a shift of 2 and one bit of every compressed word goes unused.
 - The proofs do not show that each SISO reaches the sub-bank that holds its position, which rests on the bit-exact simulations. The stage bounds of the job-completion proofs are safe rather than tight, the load proof takes well-framed streams only (framing faults rest on `top_framing`, `top_random` and `top_stress`), and the load, start and output proofs run the build with early stop only.
-- `.ci/run` has not been timed on two cores since its phases were made faster. An earlier full run from a fresh clone with an empty HOME, restricted to two cores with `taskset -c 0,1` while a layout ran on the other six, passed `make lint test elab` and `make coverage formal` in its first 81 minutes, and its mutant phase was then far too slow to finish inside the 120-minute limit, because every mutant build started from the coverage build of `make test`. Since then the Verilator builds compile through ccache, the unit testbenches compile as one file each at -O0, the longest tests and proofs start first, and the mutants build from one shared copy without coverage. Measured phase by phase on two pinned cores, `make -j2 lint test elab` fell from 32.5 to about 25.5 minutes (80 of 80 targets), `make coverage formal` took about 31 minutes before the change and was not measured after it, and `make mutants` took 27 to 30 minutes (60 of 60 rows as expected). The sum, about 85 to 90 minutes, is inside the limit but at the 90-minute aim, and no full `.ci/run` has been timed on two cores or on eight idle cores with these changes. The last full `.ci/run` of this revision, from a fresh clone with an empty HOME on all eight cores while a layout ran at lower priority, passed in 35 minutes (about 10 for `make lint test elab`, 14 for `make coverage formal` and 11 for `make mutants`).
 - The progress bound of the HARQ job controller (a status word within 24D + 25 + 3F cycles of its post for F at most D, the sum of the stage limits derived in `doc/test_plan.rst`, section 7.4.1) is proved unbounded by k-induction only for two working buffers and at two pairs of limits: D = 2, F = 2 (79 cycles, `harq_job-bound`) and D = 12, F = 4 (325 cycles, `harq_job-bound_paced`). Every stage limit is reached from reset, but the bound is 2F + 2 cycles above the slowest case known (73 cycles at D = F = 2), and no run has reached it.
 - In simulation the reset register of each SISO starts low (`ifndef SYNTHESIS`), because the SISO's own assertions would otherwise check its random power-up state on the first clock edge, before the register has sampled `i_rst_n`. The random-initial-state tests therefore do not cover the one step a SISO can take from its power-up state. In hardware that step is masked at the top and the next edge resets the SISO, and the gate-level reset check from X covers it.
 - The layered LDPC decoder for NR base graphs, which the requirements name as the user's next need after the HARQ block, is not built.
