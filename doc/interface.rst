@@ -226,7 +226,7 @@ The queue level counts the entries not yet taken by ingest, and a post is refuse
 5.4 Aborting a job
 ------------------
 
-A write to ``ABORT`` with GO set names a job by its tag. A job is in decode from the cycle after it leaves the loaded state (its LLRs are in the buffer and its hard-decision space is allocated) until the cycle its last half-iteration ends. A job whose LLRs are in the buffer behind another job in decode is in decode from the cycle after that job ends its last half-iteration, and not before its hard-decision space is free. It starts one cycle later when that half-iteration became the last because an abort was accepted in the cycle it ended. If the named job is in decode in the access cycle, the abort is accepted. Otherwise nothing changes and ``ERROR.MISSED`` is set. Aborts of queued, loading, loaded (waiting to enter decode), finished and unknown tags are all missed. A job counts as loading from the cycle ingest takes it from the queue, which can be before its first beat arrives.
+A write to ``ABORT`` with GO set names a job by its tag. A job is in decode from the cycle after it leaves the loaded state (its LLRs are in the buffer and its hard-decision space is allocated) until the cycle its last half-iteration ends. A job whose LLRs are in the buffer behind another job in decode is in decode from the cycle after that job ends its last half-iteration, and not before ceil(L/32) of the 3 ceil(``L_MAX``/32) hard-decision lines are free and fewer than four earlier jobs are in decode or waiting to send their status word (a block holds its lines and its place from the cycle it leaves the loaded state until its status word is transferred). It starts one cycle later when that half-iteration became the last because an abort was accepted in the cycle it ended. If the named job is in decode in the access cycle, the abort is accepted. Otherwise nothing changes and ``ERROR.MISSED`` is set. Aborts of queued, loading, loaded (waiting to enter decode), finished and unknown tags are all missed. A job counts as loading from the cycle ingest takes it from the queue, which can be before its first beat arrives.
 
 An accepted abort lets the half-iteration in progress complete and starts no further one. Half-iteration 1 always runs to completion, so an aborted job delivers at least one half-iteration. The job ends with CAUSE = 2 unless early stop applies after the same half-iteration, which takes precedence. Its output is the hard decisions of its last completed half-iteration, and its K bits and status word are delivered as usual. An abort never affects another job, and the job after it starts with no state left by the aborted one.
 
@@ -361,4 +361,4 @@ The targets below are measured at the top level by ``make test``.
 
 * At K = 6144 and six iterations without early stop, back to back, at least 150 Mb/s at 80 MHz, so at most 3276 cycles per block.
 * At most 40 switch cycles at a block start. A SISO idle cycle is one in which no SISO performs a forward or backward step. The idle cycles between the last step of one job and the first step of the next count as switch cycles while the next job is loaded and as starved cycles while it is still loading or not yet posted. ``SWITCH_IDLE`` and ``STARVED_IDLE`` report the counts for the latest block start. For the first block after reset, which has no job before it, the idle cycles are counted from reset.
-* With ``i_hd_tready`` held high, the data words and the status word of a block take N + 1 cycles when L is a multiple of 32, which is one word per cycle, and at most N + 2 cycles otherwise, with N = P ceil(L/32) the number of windows of the block (section 6). At least two idle cycles separate the status word of one block from the first data word of the next, and exactly two when the next block ended its last half-iteration while the output was held by ``i_hd_tready``.
+* With ``i_hd_tready`` held high, the data words and the status word of a block take N + 1 cycles when L is a multiple of 32, which is one word per cycle, and at most N + 2 cycles otherwise, with N = P ceil(L/32) the number of windows of the block (section 6). At least two idle cycles separate the status word of one block from the first data word of the next, and exactly two when the next block ended its last half-iteration while the output was held by ``i_hd_tready``, or five when that block is checked (ESEN set) and is the first block checked since reset or uses a polynomial other than that of the last block checked before it.
